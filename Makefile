@@ -1,0 +1,33 @@
+# Llandeilo-SD build and test entry points
+SHELL := bash
+BUILD := build
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+
+RTL_F := rtl/lsd_top.f
+TESTS :=
+
+-include tools/tools.mk
+include $(sort $(wildcard dv/*/test.mk))
+
+.PHONY: all lint test elab clean timing-table
+
+all: lint test
+
+# Lint each shipped build with Verilator and slang
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module lsd_top
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module lsd_top -GNUM_CORES=1 -GSTORE_DEPTH=64
+	$(SLANG) -f $(RTL_F) --top lsd_top -Weverything -Wno-unused -Wno-implicit-conv
+
+test:
+	@rm -rf $(BUILD)/results
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)); \
+	  $(PYTHON) dv/scripts/summary.py $(BUILD)/results
+
+timing-table:
+	$(PYTHON) dv/scripts/timing_table.py > doc/timing_table.rst
+
+clean:
+	rm -rf $(BUILD)

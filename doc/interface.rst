@@ -1,0 +1,300 @@
+Llandeilo-SD interface
+======================
+
+This document specifies everything that can be seen at the ports and registers of ``lsd_top``. A
+testbench written from it, with the arithmetic of the design document, can check the block
+completely.
+
+The block runs on one clock, ``clk`` (400 MHz), and has one reset, ``rst_n``. The reset is
+asserted asynchronously and must be released synchronously to ``clk`` by the SoC's reset logic.
+There is only one clock domain, so ``rst_n`` resets the whole block.
+
+Ports
+-----
+
+=====================  ======  =====  =================================================================
+port                   width   dir    meaning
+=====================  ======  =====  =================================================================
+clk                    1       in     clock
+rst_n                  1       in     active-low reset
+paddr                  12      in     APB4 address (byte address, bits 1:0 ignored)
+psel                   1       in     APB4 select
+penable                1       in     APB4 enable
+pwrite                 1       in     APB4 write
+pwdata                 32      in     APB4 write data
+pstrb                  4       in     APB4 byte strobes
+pprot                  3       in     APB4 protection, ignored
+prdata                 32      out    APB4 read data
+pready                 1       out    APB4 ready, low while in reset
+pslverr                1       out    APB4 error
+s_axis_chan_tvalid     1       in     channel rows
+s_axis_chan_tready     1       out
+s_axis_chan_tdata      128     in
+s_axis_chan_tuser      14      in     {configuration index (13:10), subcarrier (9:0)}
+s_axis_chan_tlast      1       in     last row of the job
+s_axis_vec_tvalid      1       in     received vectors
+s_axis_vec_tready      1       out
+s_axis_vec_tdata       128     in
+s_axis_vec_tuser       10      in     subcarrier
+s_axis_vec_tlast       1       in     last vector of the job
+m_axis_llr_tvalid      1       out    LLRs
+m_axis_llr_tready      1       in
+m_axis_llr_tdata       256     out
+m_axis_llr_tuser       11      out    {error (10), subcarrier (9:0)}
+m_axis_llr_tlast       1       out    last vector of the job
+irq                    1       out    level interrupt
+=====================  ======  =====  =================================================================
+
+The parameters are ``NUM_CORES`` (default 8) and ``STORE_DEPTH`` (default 1,024 subcarriers per
+bank). Reduced values exist for formal proofs and layout. With a smaller ``STORE_DEPTH`` the upper
+subcarrier bits must be zero.
+
+Stream formats
+--------------
+
+A complex value occupies 24 bits, the 12-bit I part in the low half and the 12-bit Q part in the
+high half, both with 8 fraction bits. Element ``j`` of a beat sits at bits ``24j + 23`` to ``24j``.
+
+Channel rows
+  One beat is one receive-antenna row of one subcarrier's matrix. Element ``j`` (``j < Nt``) is
+  ``H[row][j]``. Bits 111:96 hold the noise variance (unsigned, 14 fraction bits), read from the
+  first row of each matrix. Bits 127:112 and elements from ``Nt`` up are ignored. A matrix is
+  ``Nr`` consecutive beats with the same subcarrier, row 0 first. The configuration index is read
+  from the first beat of a job only. ``tlast`` marks the last row of the job.
+
+Vectors
+  One beat is one received vector. Element ``i`` (``i < Nr``) is ``y_i``. Bits from ``24 Nr`` up
+  are ignored. ``tuser`` is the subcarrier whose channel the vector uses. ``tlast`` marks the last
+  vector of the job.
+
+LLRs
+  One beat per vector, in the order the vectors were accepted. LLR lane ``i`` is
+  ``tdata[8i + 7 : 8i]`` (signed). Lane ``8t + q`` is lane ``q`` of original stream ``t`` as
+  defined in the design document, and lanes of streams from ``Nt`` up are zero. ``tuser`` carries
+  the vector's subcarrier and an error flag, and ``tlast`` is set on the beat of the vector that
+  had ``tlast``.
+
+Every stream follows AXI4-Stream. A source must not withdraw a presented beat, and the block never
+withdraws one either.
+
+Jobs and banks
+--------------
+
+A job is a configuration, a set of channel matrices (a channel job) and a stream of vectors (a
+vector job). Channel jobs and vector jobs are numbered separately from 0 after reset or flush, and
+vector job ``n`` uses the channels of channel job ``n``. Job ``n`` owns bank ``n mod 2`` of the
+channel store.
+
+A bank is FREE, LOADING, READY or ACTIVE, and records the number of the job that owns it.
+
+* The first beat of channel job ``n`` is accepted only while bank ``n mod 2`` is FREE. The beat
+  copies the selected configuration entry into the bank, moves it to LOADING and clears all of its
+  loaded flags. Later APB writes to the entry affect later jobs only.
+* Each complete matrix is written to its subcarrier's entry and sets the entry's loaded flag. The
+  bank turns READY when the end-of-job marker has left the QR unit.
+* A beat of vector job ``n`` is accepted only while bank ``n mod 2`` is READY or ACTIVE for job
+  ``n``. The first accepted vector moves it to ACTIVE. The bank turns FREE once the store read of
+  the job's last vector has been captured, a few cycles after that beat is accepted.
+
+A bank freed in cycle ``t`` can start a channel job from cycle ``t + 1``. Because a vector carries
+its channel onward from the store read, job ``n + 2`` can load while job ``n`` still drains from
+the cores.
+
+An upstream that holds back the vectors of job ``n`` until the channels of job ``n + 2`` have been
+accepted deadlocks. The channel input of job ``n + 2`` waits for the bank that job ``n`` frees.
+
+The channel input accepts a matrix at most every 16 cycles (the QR unit's rate), so ``tready``
+drops between matrices. A bank's READY comes at most 112 cycles after the job's last row.
+
+Schedule
+--------
+
+The vector path runs on a fixed schedule. Every register on it is enabled by one signal, advance,
+which is low only while the output buffer is nearly full. All cycle counts below are advance cycles,
+which equal clock cycles while ``m_axis_llr_tready`` is high. Under backpressure the whole path
+freezes and resumes unchanged, so the LLR stream has the same content and order.
+
+Three figures are defined per configuration.
+
+=======  ====================================================================================
+figure   meaning
+=======  ====================================================================================
+P        slot cycles one vector spends in a search slot
+II       least cycles between two accepted vectors of one job
+L        cycles from the accepted vector beat to its LLR beat
+=======  ====================================================================================
+
+With ``M`` points per dimension and ``C_l`` children at level ``l`` (design document),
+
+* ``S_1 = min(K, M)`` and ``S_l = min(K, S_(l-1) C_l)`` for ``l`` from 2 to ``2 Nt``.
+* ``e(S, C) = e1 + e2`` with ``e1 = [S >= 1 + 2C]`` and ``e2 = [S >= e1 + 1 + C]``.
+* ``P = S_1 + sum over l = 2 .. 2Nt-1 of (2 + S_l - e(S_l, C_l))``.
+* ``II = max(ceil(P / NUM_CORES), Nt, ceil((2P + 13) / (4 NUM_CORES)))``. With eight cores the
+  last term never binds.
+* ``L = 2P + 2 Nt + 34``.
+
+For 4x4 256-QAM with K = 10, ``P = 70``, ``II = 9`` and ``L = 182``. The figures do not depend on
+``Nr``. The table at the end of this document lists every legal configuration for eight cores, and
+each configuration table entry shows its own figures in read-only registers.
+
+How a vector moves
+~~~~~~~~~~~~~~~~~~
+
+Vector number ``v`` counts accepted vectors from reset or flush across jobs. It goes to core
+``v mod NUM_CORES`` and slot ``(v div NUM_CORES) mod 2``, slot 0 issuing on even advance cycles and
+slot 1 on odd ones (advance cycles are counted from reset). For a vector accepted in cycle ``a``:
+
+==========================================  ===============================================
+time                                        event
+==========================================  ===============================================
+``a``                                       vector beat accepted
+``t = a + Nt + 6``                          context reaches its core
+``s = t + 12 + ph``                         first parent issued, ``ph`` (0 or 1) gives
+                                            ``s`` the slot's parity
+``end = s + 2P``                            slot free for its next vector
+``c = t + 12 + 2P + 6``                     result collected from the candidate store
+``c + 4`` to ``c + 3 + Nt``                 one stream per cycle in the LLR unit
+``a + L``                                   LLR beat presented
+==========================================  ===============================================
+
+Acceptance
+~~~~~~~~~~
+
+A vector beat presented in cycle ``a`` is accepted when advance is high, its bank is READY or
+ACTIVE for its job, no flush is active, and the following hold against earlier vectors:
+
+1. ``a >= a_u + II_u``, where ``u`` is the previous accepted vector.
+2. ``s >= end_w``, where ``w`` is the previous vector of the same slot.
+3. ``t >= end_x``, where ``x`` is the vector before ``w`` in the same slot, because each slot has
+   two context buffers.
+4. ``t >= t_y + ceil(S1_y / 2)``, where ``y`` is the previous vector of the same core, because the
+   root enumerator takes two nodes per cycle.
+5. ``a + L >= a_u + L_u + Nt``, so the LLR unit intervals of consecutive vectors never overlap and
+   beats leave in order.
+
+Each time is computed with the configuration of the vector it belongs to. Within a job only
+condition 1 binds. After a configuration change the others may hold the input for a number of
+cycles that depends only on the two configurations and the acceptance times. ``s_axis_vec_tready``
+does not depend on ``tvalid`` or on the beat's contents.
+
+Registers
+---------
+
+All registers are 32 bits wide. An access to an unmapped address, a write to a read-only register
+and a write of an illegal configuration end with PSLVERR, change nothing and count in ERR_APB.
+Reads of unmapped addresses return zero. Writes apply ``pstrb`` per byte before the legality
+check. Every access completes in two cycles (setup and access phase) with no wait states.
+
+=======  ==============  ======  =========================================================
+offset   name            access  contents
+=======  ==============  ======  =========================================================
+0x000    ID              RO      0x4C534431
+0x004    PARAMS          RO      NUM_CORES (7:0), log2 STORE_DEPTH (15:8), table entries
+                                 (23:16)
+0x008    CTRL            RW      FLUSH (0)
+0x00C    STATUS          RO      bank 0 state (1:0), bank 1 state (3:2), BUSY (4), FLUSHED (5)
+0x010    BANK0_JOB       RO      job owning bank 0 (15:0)
+0x014    BANK1_JOB       RO      job owning bank 1 (15:0)
+0x018    CHAN_JOBS       RO      channel jobs that reached READY
+0x01C    VEC_JOBS        RO      vector jobs whose last LLR beat was taken
+0x020    VEC_COUNT       RO      LLR beats taken
+0x024    IRQ_STATUS      RW1C    JOB_DONE (0), ERROR (1)
+0x028    IRQ_ENABLE      RW      JOB_DONE (0), ERROR (1)
+0x030    ERR_SHORT       RC      matrices cut short by ``tlast`` (15:0)
+0x034    ERR_INDEX       RC      matrices dropped on a subcarrier change (15:0)
+0x038    ERR_DUP         RC      matrices loaded twice in one job (15:0)
+0x03C    ERR_UNLOADED    RC      vectors of an unloaded subcarrier (15:0)
+0x040    ERR_APB         RC      refused APB accesses (15:0)
+0x100    CFG0            RW      configuration entry 0
+0x104    CFG0_P          RO      P of entry 0
+0x108    CFG0_II         RO      II of entry 0
+0x10C    CFG0_L          RO      L of entry 0
+0x110    CFG1 ...        ...     entries 1 to 15 follow every 16 bytes, up to 0x1FC
+=======  ==============  ======  =========================================================
+
+RC registers are read normally and cleared by any write. Error counters saturate at 0xFFFF.
+IRQ_STATUS bits are set by their events and cleared by writing one. ``irq`` is high while
+``IRQ_STATUS & IRQ_ENABLE`` is not zero, one cycle after the bit is set. BUSY is high while any job
+is loading or any vector is in flight. FLUSHED is high while FLUSH is set and both paths are empty.
+The job and beat counters wrap.
+
+Configuration entry
+~~~~~~~~~~~~~~~~~~~
+
+======  ==========  =============================  ===========
+bits    field       legal values                   reset
+======  ==========  =============================  ===========
+2:0     NT          1 to 4                         1
+6:4     NR          NT to 4                        1
+9:8     MOD         0 QPSK, 1 16-QAM, 2 64-QAM,    0
+                    3 256-QAM
+15:12   K           4 to 12                        4
+19:16   LLR_SHIFT   0 to 15                        0
+30:24   LLR_CLIP    0 to 127                       127
+======  ==========  =============================  ===========
+
+Other bits read as zero and are ignored on writes. A write that would make the entry illegal is
+refused, so every entry always holds a legal configuration.
+
+Errors
+------
+
+==============================================  ============================================================
+case                                            outcome
+==============================================  ============================================================
+``tlast`` before a matrix has ``Nr`` rows       partial matrix dropped, job ends, ERR_SHORT counts
+subcarrier changes inside a matrix              partial matrix dropped, its loaded flag not set by it, a new
+                                                matrix starts at that beat, ERR_INDEX counts
+matrix for a subcarrier already loaded in the   the later matrix wins, ERR_DUP counts
+job
+job whose last matrix is dropped                bank still turns READY, entries keep their flags
+vector for a subcarrier not loaded in its job   beat sent on schedule with zero LLRs and the error flag,
+                                                ERR_UNLOADED counts
+zero column (identical columns, zero noise)     ``rsqrt`` saturates, the column gives ``R'_ll = 0``
+APB error                                       PSLVERR, no state change, ERR_APB counts
+==============================================  ============================================================
+
+Any increment of an error counter sets IRQ_STATUS.ERROR.
+
+Reset and flush
+---------------
+
+While ``rst_n`` is low, every ``tready``, ``m_axis_llr_tvalid``, ``pready`` and ``irq`` are low. All
+control state resets: the configuration table to its reset values, counters to zero, banks to FREE
+with job 0. The first cycle after the release accepts APB accesses and stream beats.
+
+FLUSH is set and cleared by software. From the cycle after the write that sets it, and while it
+stays set:
+
+* both input ``tready`` are high and every beat is discarded,
+* the QR unit, the matrix under assembly and the whole vector path are emptied, both banks return
+  to FREE, and the job numbers and vector number restart at 0,
+* an LLR beat already presented stays valid until it is taken, and the rest of the output buffer
+  is dropped.
+
+The configuration table, the error counters, IRQ_STATUS and the beat and job counters are kept.
+FLUSHED rises when everything is empty. Software stops both sources, clears FLUSH and restarts
+them with a new job. A flush discards a beat that was stalled on an input, so no stale beat enters
+the next job.
+
+Order where requests meet
+-------------------------
+
+===========================================================  ============================================
+requests                                                     outcome
+===========================================================  ============================================
+APB write to a configuration entry in the cycle that the     the job gets the old value
+first beat of a channel job copies it
+APB write to an entry in use by a job                        the job keeps its copy
+FLUSH written while a beat is accepted on an input           the beat is accepted, then flushed
+FLUSH written while an LLR beat is presented                 that beat stays valid until taken
+channel job ``n + 2`` against vector job ``n`` on a bank     the channel job waits until the bank is FREE
+bank freed and next channel job in one cycle                 the channel job starts one cycle later
+error counter increment and clearing write in one cycle      the write wins
+IRQ_STATUS event and write-one-to-clear in one cycle         the event wins
+===========================================================  ============================================
+
+Timing table
+------------
+
+.. include:: timing_table.rst
