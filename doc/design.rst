@@ -145,6 +145,11 @@ stages share one pipelined ``rsqrt``. A matrix enters every 16 cycles, so up to 
 Its latency from the last row beat to the store write is at most 112 cycles. It is not part of any
 declared figure, because the channel path does not share the vector path's schedule.
 
+The unit's error is bounded against a floating-point QR (``numpy.linalg.qr``) of the same
+extended matrix, permuted by the unit's own permutation and with a positive diagonal. For channel
+entries of magnitude up to 2 and ``nv >= 2^-8``, every R' entry must lie within ``2^-8`` and every
+``Q^H`` entry within ``2^-9`` of the floating-point value.
+
 An end-of-job marker follows the job's last matrix through the pipeline in order, also when that
 matrix was dropped for a framing error, so the bank turns READY only after every earlier write.
 

@@ -1,0 +1,456 @@
+"""Bit-true transaction model of the Llandeilo-SD detector."""
+
+import math
+
+NUM_CORES = 8
+
+A_Q = (46341, 20724, 10112, 5026)
+A2_Q = (32768, 6554, 1560, 386)
+
+PED_MAX = (1 << 38) - 1
+
+
+# Integer helpers
+
+def rnd(x, s):
+    return (x + (1 << (s - 1))) >> s
+
+
+def sat(x, width):
+    low = -(1 << (width - 1))
+    high = (1 << (width - 1)) - 1
+    return low if x < low else high if x > high else x
+
+
+def usat(x, width):
+    high = (1 << width) - 1
+    return 0 if x < 0 else high if x > high else x
+
+
+def to_signed(x, width):
+    x &= (1 << width) - 1
+    return x - (1 << width) if x >> (width - 1) else x
+
+
+def points(modulation):
+    return 2 << modulation
+
+
+def bits_per_dim(modulation):
+    return modulation + 1
+
+
+def symbol(x, m):
+    return 2 * x - (m - 1)
+
+
+def child_count(modulation, level):
+    m = points(modulation)
+    return m if level < 2 else min(m, 4)
+
+
+# Reciprocal square root
+
+def rsqrt_table():
+    return [math.floor(2 ** 15 / math.sqrt((i + 0.5) / 128) + 0.5) for i in range(32, 128)]
+
+
+_TABLE = rsqrt_table()
+
+
+def rsqrt(n):
+    n = int(n)
+    if n == 0:
+        n = 1
+    t = n.bit_length()
+    s = (t + 1) // 2
+    if 2 * s >= 16:
+        u = n >> (2 * s - 16)
+    else:
+        u = n << (16 - 2 * s)
+    y = _TABLE[(u >> 9) - 32]
+    for _ in range(2):
+        v = (y * y) >> 15
+        c = 3 * (1 << 31) - u * v
+        y = (y * c) >> 32
+    return min(y, 1 << 16), s
+
+
+def sqrt12(n, w, s):
+    return rnd(n * w, 11 + s)
+
+
+def scale14(a, w, s):
+    return rnd(a * w, 5 + s)
+
+
+# MMSE sorted QR
+
+def _cmul(a, b):
+    return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+
+OFF_DIAGONAL = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
+
+
+def qr_fixed(h, nv, modulation, nt, nr):
+    # NumPy integers would overflow in the wide products, so everything is a Python int
+    h = [[(int(h[i][j][0]), int(h[i][j][1])) for j in range(nt)] for i in range(nr)]
+    nv = int(nv)
+
+    # noise terms
+    w, s = rsqrt(4 * nv)
+    sigma = sat(sqrt12(4 * nv, w, s), 18)
+    inv_nv = usat(rnd(w * w, 10 + 2 * s), 16)
+    beta = usat(rnd(nv * A2_Q[modulation], 8), 24)
+
+    # extended columns and norms
+    cols = []
+    norms = []
+    for j in range(nt):
+        col = [(0, 0)] * 8
+        for i in range(nr):
+            col[i] = (16 * h[i][j][0], 16 * h[i][j][1])
+        col[4 + j] = (sigma, 0)
+        cols.append(col)
+        norms.append(sum(re * re + im * im for re, im in col) >> 8)
+
+    # column steps
+    remaining = list(range(nt))
+    perm = []
+    diag = []
+    q_cols = []
+    r_by_column = {}
+    for k in range(nt):
+        p = min(remaining, key=lambda j: (norms[j], j))
+        remaining.remove(p)
+        perm.append(p)
+        w, s = rsqrt(norms[p])
+        diag.append(sat(sqrt12(norms[p], w, s), 18))
+        q = [(sat(scale14(re, w, s), 16), sat(scale14(im, w, s), 16)) for re, im in cols[p]]
+        q_cols.append(q)
+        for j in remaining:
+            a = cols[j]
+            r_re = sum(qi[0] * ai[0] + qi[1] * ai[1] for qi, ai in zip(q, a))
+            r_im = sum(qi[0] * ai[1] - qi[1] * ai[0] for qi, ai in zip(q, a))
+            r_val = (sat(rnd(r_re, 14), 18), sat(rnd(r_im, 14), 18))
+            r_by_column[(k, j)] = r_val
+            cols[j] = [(sat(ai[0] - rnd(prod[0], 14), 18), sat(ai[1] - rnd(prod[1], 14), 18))
+                       for ai, prod in ((ai, _cmul(r_val, qi)) for ai, qi in zip(a, q))]
+            norms[j] = max(0, norms[j] - ((r_val[0] ** 2 + r_val[1] ** 2) >> 8))
+
+    # unscaled R in sorted order
+    pos = {p: k for k, p in enumerate(perm)}
+    r_unscaled = [[(0, 0)] * 4 for _ in range(4)]
+    for k in range(nt):
+        r_unscaled[k][k] = (diag[k], 0)
+    for (k, j), value in r_by_column.items():
+        r_unscaled[k][pos[j]] = value
+
+    # store
+    a_q = A_Q[modulation]
+    qh = [[(0, 0)] * 4 for _ in range(4)]
+    for k in range(nt):
+        for i in range(nr):
+            re, im = q_cols[k][i]
+            qh[k][i] = (sat(rnd(re, 2), 14), sat(-rnd(im, 2), 14))
+    scaled = [[(sat(rnd(re * a_q, 17), 16), sat(rnd(im * a_q, 17), 16)) for re, im in row]
+              for row in r_unscaled]
+    r = [scaled[k][k][0] for k in range(4)]
+    for k, c in OFF_DIAGONAL:
+        r.extend(scaled[k][c])
+    return {
+        "qh": qh,
+        "r": r,
+        "perm": perm + [0] * (4 - nt),
+        "inv_nv": inv_nv,
+        "beta": beta,
+        "r_unscaled": r_unscaled,
+        "sigma": sigma,
+        "q": q_cols,
+    }
+
+
+def r_matrix(r):
+    """Complex 4x4 R' from the 16 stored values."""
+    out = [[(0, 0)] * 4 for _ in range(4)]
+    for k in range(4):
+        out[k][k] = (r[k], 0)
+    for index, (k, c) in enumerate(OFF_DIAGONAL):
+        out[k][c] = (r[4 + 2 * index], r[5 + 2 * index])
+    return out
+
+
+# Channel store entry
+
+QH_BITS = 28
+R_BITS = 16
+PERM_BITS = 2
+INV_NV_BITS = 16
+BETA_BITS = 24
+QH_OFFSET = 0
+R_OFFSET = QH_OFFSET + 16 * QH_BITS
+PERM_OFFSET = R_OFFSET + 16 * R_BITS
+INV_NV_OFFSET = PERM_OFFSET + 4 * PERM_BITS
+BETA_OFFSET = INV_NV_OFFSET + INV_NV_BITS
+ENTRY_BITS = BETA_OFFSET + BETA_BITS
+
+
+def pack_entry(entry):
+    word = 0
+    for k in range(4):
+        for i in range(4):
+            re, im = entry["qh"][k][i]
+            element = ((im & 0x3FFF) << 14) | (re & 0x3FFF)
+            word |= element << (QH_OFFSET + QH_BITS * (4 * k + i))
+    for index, value in enumerate(entry["r"]):
+        word |= (value & 0xFFFF) << (R_OFFSET + R_BITS * index)
+    for index, value in enumerate(entry["perm"]):
+        word |= (value & 3) << (PERM_OFFSET + PERM_BITS * index)
+    word |= (entry["inv_nv"] & 0xFFFF) << INV_NV_OFFSET
+    word |= (entry["beta"] & 0xFFFFFF) << BETA_OFFSET
+    return word
+
+
+def unpack_entry(word):
+    qh = [[(0, 0)] * 4 for _ in range(4)]
+    for k in range(4):
+        for i in range(4):
+            element = word >> (QH_OFFSET + QH_BITS * (4 * k + i))
+            qh[k][i] = (to_signed(element, 14), to_signed(element >> 14, 14))
+    r = [to_signed(word >> (R_OFFSET + R_BITS * index), 16) for index in range(16)]
+    perm = [(word >> (PERM_OFFSET + PERM_BITS * index)) & 3 for index in range(4)]
+    return {
+        "qh": qh,
+        "r": r,
+        "perm": perm,
+        "inv_nv": (word >> INV_NV_OFFSET) & 0xFFFF,
+        "beta": (word >> BETA_OFFSET) & 0xFFFFFF,
+    }
+
+
+# Rotation and real-value decomposition
+
+def rotate(entry, y, nt, nr):
+    z_real = [0] * 8
+    qh = entry["qh"]
+    y = [(int(re), int(im)) for re, im in y]
+    for k in range(nt):
+        re = 0
+        im = 0
+        for i in range(nr):
+            qr, qi = qh[k][i]
+            yr, yi = y[i]
+            re += qr * yr - qi * yi
+            im += qr * yi + qi * yr
+        z_real[2 * k] = sat(rnd(re, 9), 17)
+        z_real[2 * k + 1] = sat(rnd(im, 9), 17)
+    return z_real
+
+
+def real_r(entry, nt):
+    complex_r = r_matrix(entry["r"])
+    rr = [[0] * 8 for _ in range(8)]
+    for k in range(nt):
+        for j in range(k, nt):
+            re, im = complex_r[k][j]
+            rr[2 * k][2 * j] = re
+            rr[2 * k][2 * j + 1] = sat(-im, 16)
+            rr[2 * k + 1][2 * j] = im
+            rr[2 * k + 1][2 * j + 1] = re
+    return rr
+
+
+# Tree search
+
+def child_order(b, rho, m):
+    if rho == 0:
+        return list(range(m))
+    i0 = sum(1 for j in range(m - 1) if b - rho * (2 * j + 2 - m) > 0)
+    up = b - rho * symbol(i0, m) > 0
+    order = [i0]
+    above = i0 + 1
+    below = i0 - 1
+    take_above = up
+    while len(order) < m:
+        if above >= m:
+            take_above = False
+        elif below < 0:
+            take_above = True
+        if take_above:
+            order.append(above)
+            above += 1
+        else:
+            order.append(below)
+            below -= 1
+        take_above = not take_above
+    return order
+
+
+def label_shift(level):
+    return 28 - 4 * (level - 1)
+
+
+def label_index(label, level):
+    return (label >> label_shift(level)) & 15
+
+
+def list_sizes(nt, modulation, k):
+    m = points(modulation)
+    sizes = [min(k, m)]
+    for level in range(2, 2 * nt + 1):
+        sizes.append(min(k, sizes[-1] * child_count(modulation, level)))
+    return sizes
+
+
+def search(z_real, rr, nt, modulation, k, levels=False):
+    m = points(modulation)
+    depth = 2 * nt
+    nodes = [(0, 0, z_real[depth - 1])]
+    history = []
+    for level, size in enumerate(list_sizes(nt, modulation, k), start=1):
+        u = depth - level
+        rho = rr[u][u]
+        count = child_count(modulation, level)
+        children = []
+        for ped, label, b in nodes:
+            for x in child_order(b, rho, m)[:count]:
+                e = b - rho * symbol(x, m)
+                child_ped = min(ped + e * e, PED_MAX)
+                child_label = label | (x << label_shift(level))
+                child_b = 0
+                if level < depth:
+                    acc = z_real[u - 1]
+                    for v in range(u, depth):
+                        acc -= rr[u - 1][v] * symbol(label_index(child_label, depth - v), m)
+                    child_b = sat(acc, 17)
+                children.append((child_ped, child_label, child_b))
+        children.sort(key=lambda node: (node[0], node[1]))
+        nodes = children[:size]
+        history.append(nodes)
+    return history if levels else nodes
+
+
+# Candidates and LLRs
+
+def candidate_points(label, nt):
+    """PAM index of every real row, row 0 first."""
+    depth = 2 * nt
+    return [label_index(label, depth - u) for u in range(depth)]
+
+
+def llrs(final_list, entry, nt, modulation, llr_shift, llr_clip):
+    m = points(modulation)
+    width = bits_per_dim(modulation)
+    perm = entry["perm"]
+    beta = entry["beta"]
+    inv_nv = entry["inv_nv"]
+
+    # corrected metric and lane bits per candidate
+    candidates = []
+    for ped, label, _ in final_list:
+        index = candidate_points(label, nt)
+        metric = ped - beta * sum(symbol(x, m) ** 2 for x in index)
+        lane_bits = {}
+        for u, x in enumerate(index):
+            stream = perm[u // 2]
+            gray = x ^ (x >> 1)
+            for q in range(width):
+                lane = 8 * stream + q + (width if u % 2 else 0)
+                lane_bits[lane] = (gray >> (width - 1 - q)) & 1
+        candidates.append((metric, lane_bits))
+
+    # max-log per lane
+    out = [0] * 32
+    for stream in range(nt):
+        for q in range(2 * width):
+            lane = 8 * stream + q
+            best = [None, None]
+            for metric, lane_bits in candidates:
+                bit = lane_bits[lane]
+                if best[bit] is None or metric < best[bit]:
+                    best[bit] = metric
+            if best[1] is None:
+                out[lane] = llr_clip
+            elif best[0] is None:
+                out[lane] = -llr_clip
+            else:
+                value = rnd((best[1] - best[0]) * inv_nv, 24 + llr_shift)
+                out[lane] = max(-127, min(127, value))
+    return out
+
+
+def detect_vector(entry, loaded, y, cfg):
+    if not loaded:
+        return [0] * 32, 1
+    if isinstance(entry, int):
+        entry = unpack_entry(entry)
+    nt = cfg["nt"]
+    z_real = rotate(entry, y, nt, cfg["nr"])
+    rr = real_r(entry, nt)
+    final = search(z_real, rr, nt, cfg["modulation"], cfg["k"])
+    return llrs(final, entry, nt, cfg["modulation"], cfg["llr_shift"], cfg["llr_clip"]), 0
+
+
+# Schedule figures
+
+def early_issues(size, children):
+    first = 1 if size >= 1 + 2 * children else 0
+    second = 1 if size >= first + 1 + children else 0
+    return first + second
+
+
+def figures(nt, modulation, k, num_cores=NUM_CORES):
+    sizes = list_sizes(nt, modulation, k)
+    p = sizes[0]
+    for level in range(2, 2 * nt):
+        size = sizes[level - 1]
+        p += 2 + size - early_issues(size, child_count(modulation, level))
+    ii = max(-(-p // num_cores), nt, -(-(2 * p + 13) // (4 * num_cores)))
+    latency = 2 * p + 2 * nt + 34
+    return p, ii, latency, sizes[0]
+
+
+# Acceptance
+
+def schedule(vectors, num_cores=NUM_CORES):
+    """Acceptance and due cycles of vectors presented in order with advance always high.
+
+    Every item has "cfg" (nt, modulation, k) and optionally "present", the cycle its beat is
+    first presented (None: in the cycle after the previous acceptance, or cycle 0), and
+    "bank_ready", the first cycle its bank is READY or ACTIVE for its job (default 0).
+    """
+    done = []
+    for number, vector in enumerate(vectors):
+        cfg = vector["cfg"]
+        nt = cfg["nt"]
+        p, ii, latency, s1 = figures(nt, cfg["modulation"], cfg["k"], num_cores)
+        core = number % num_cores
+        slot = (number // num_cores) % 2
+        present = vector.get("present")
+        if present is None:
+            present = done[-1]["accept"] + 1 if done else 0
+        a = max(present, vector.get("bank_ready", 0))
+        previous = done[-1] if done else None
+        same_slot = done[number - 2 * num_cores] if number >= 2 * num_cores else None
+        before_slot = done[number - 4 * num_cores] if number >= 4 * num_cores else None
+        same_core = done[number - num_cores] if number >= num_cores else None
+        if previous:
+            a = max(a, previous["accept"] + previous["ii"],
+                    previous["due"] + nt - latency)
+        while True:
+            t = a + nt + 6
+            s = t + 12 + ((t + 12 + slot) & 1)
+            if same_slot and s < same_slot["end"]:
+                a += 1
+                continue
+            if before_slot and t < before_slot["end"]:
+                a += 1
+                continue
+            if same_core and t < same_core["t"] + (same_core["s1"] + 1) // 2:
+                a += 1
+                continue
+            break
+        done.append({"accept": a, "due": a + latency, "t": t, "s": s, "end": s + 2 * p,
+                     "ii": ii, "s1": s1, "core": core, "slot": slot, "p": p, "latency": latency})
+    return done
