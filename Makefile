@@ -8,7 +8,7 @@ PYTHON ?= python3
 RTL_F := rtl/lsd_top.f
 TESTS :=
 
--include tools/tools.mk
+include tools/tools.mk
 include $(sort $(wildcard dv/*/test.mk))
 
 .PHONY: all lint test elab clean timing-table
@@ -24,7 +24,7 @@ lint:
 test:
 	@rm -rf $(BUILD)/results
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)); \
-	  $(PYTHON) dv/scripts/summary.py $(BUILD)/results
+	  $(PYTHON) dv/scripts/summary.py $(BUILD)/results $(TESTS)
 
 timing-table:
 	$(PYTHON) dv/scripts/timing_table.py > doc/timing_table.rst
