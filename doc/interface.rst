@@ -142,7 +142,8 @@ How a vector moves
 
 Vector number ``v`` counts accepted vectors from reset or flush across jobs. It goes to core
 ``v mod NUM_CORES`` and slot ``(v div NUM_CORES) mod 2``, slot 0 issuing on even advance cycles and
-slot 1 on odd ones (advance cycles are counted from reset). For a vector accepted in cycle ``a``:
+slot 1 on odd ones. Advance cycles are counted from the first cycle after the reset is released,
+which is cycle 0. For a vector accepted in cycle ``a``:
 
 ==========================================  ===============================================
 time                                        event
@@ -169,8 +170,8 @@ ACTIVE for its job, no flush is active, and the following hold against earlier v
    two context buffers.
 4. ``t >= t_y + ceil(S1_y / 2)``, where ``y`` is the previous vector of the same core, because the
    root enumerator takes two nodes per cycle.
-5. ``a + L >= a_u + L_u + Nt``, so the LLR unit intervals of consecutive vectors never overlap and
-   beats leave in order.
+5. ``a + L >= a_u + L_u + Nt``, with ``Nt`` of the new vector, so the LLR unit intervals of
+   consecutive vectors never overlap and beats leave in order.
 
 Each time is computed with the configuration of the vector it belongs to. Within a job only
 condition 1 binds. After a configuration change the others may hold the input for a number of
@@ -212,7 +213,10 @@ offset   name            access  contents
 0x110    CFG1 ...        ...     entries 1 to 15 follow every 16 bytes, up to 0x1FC
 =======  ==============  ======  =========================================================
 
-RC registers are read normally and cleared by any write. Error counters saturate at 0xFFFF.
+Bank states read as 0 (FREE), 1 (LOADING), 2 (READY) and 3 (ACTIVE). PARAMS shows 16 table
+entries. CTRL and IRQ_ENABLE reset to zero. JOB_DONE is set when the LLR beat with ``tlast`` is
+taken, and ERROR when any error counter counts. RC registers are read normally and cleared by any
+write. Error counters saturate at 0xFFFF.
 IRQ_STATUS bits are set by their events and cleared by writing one. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero, one cycle after the bit is set. BUSY is high while any job
 is loading or any vector is in flight. FLUSHED is high while FLUSH is set and both paths are empty.

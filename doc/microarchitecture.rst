@@ -46,7 +46,7 @@ cycle                      event
 ``s = t + 12 + ph``        the slot's first select
 ``s + 2P + 5``             the slot's candidate store holds the final list
 ``c = t + 18 + 2P``        ``lsd_dispatch`` collects the slot's list through the candidate mux
-``c + 1``                  ``lsd_backend`` input register holds the list and side data
+``c + 1``                  ``lsd_dispatch`` collection register holds the list and side data
 ``c + 10 + Nt - 1``        ``lsd_backend`` presents the finished beat to ``lsd_outbuf``
 ``c + 10 + Nt = a + L``    ``m_axis_llr`` presents the beat
 =========================  ========================================================================
@@ -132,8 +132,9 @@ combinationally in the next cycle, where the core writes them into the slot's li
 lsd_backend
 ~~~~~~~~~~~
 
-Trace-back (``lsd_traceback``) and the LLR unit (``lsd_llr``). Input register in cycle ``x``: the
-list and ``lsd_side_t``. Output in cycle ``x + Nt + 8``: ``beat_valid``, 256-bit ``beat_llr``,
+Trace-back (``lsd_traceback``) and the LLR unit (``lsd_llr``). Input in cycle ``x``: the list and
+``lsd_side_t`` from the dispatcher's collection register, which is the first register of the back
+end's pipeline. Output in cycle ``x + Nt + 8``: ``beat_valid``, 256-bit ``beat_llr``,
 ``beat_user`` and ``beat_last``, one cycle wide.
 
 lsd_outbuf

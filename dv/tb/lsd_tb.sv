@@ -1,0 +1,959 @@
+// Top-level testbench: replays a generated case through lsd_top and checks the LLR stream
+
+`ifndef LSD_NUM_CORES
+`define LSD_NUM_CORES 8
+`endif
+`ifndef LSD_STORE_DEPTH
+`define LSD_STORE_DEPTH 1024
+`endif
+
+module lsd_tb;
+
+  localparam int NumCores = `LSD_NUM_CORES;
+  localparam int StoreDepth = `LSD_STORE_DEPTH;
+  localparam int TableEntries = 16;
+
+  // Register map
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegParams = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegChanJobs = 12'h018;
+  localparam logic [11:0] RegVecJobs = 12'h01C;
+  localparam logic [11:0] RegVecCount = 12'h020;
+  localparam logic [11:0] RegIrqStatus = 12'h024;
+  localparam logic [11:0] RegIrqEnable = 12'h028;
+  localparam logic [11:0] RegErrShort = 12'h030;
+  localparam logic [11:0] RegErrIndex = 12'h034;
+  localparam logic [11:0] RegErrDup = 12'h038;
+  localparam logic [11:0] RegErrUnloaded = 12'h03C;
+  localparam logic [11:0] RegErrApb = 12'h040;
+  localparam logic [11:0] RegCfgBase = 12'h100;
+
+  localparam logic [31:0] IdValue = 32'h4C53_4431;
+  localparam logic [31:0] CfgReset = 32'h7F00_4011;
+  localparam logic [31:0] CfgMask = 32'h7F0F_F377;
+
+  typedef struct {
+    logic [31:0] word;
+    int cfg_index;
+    int nt;
+    int nr;
+    int modulation;
+    int k;
+    int s1;
+    int p;
+    int ii;
+    int l;
+  } job_t;
+
+  // Clock, reset and cycle count
+  logic clk;
+  // rst_n is asynchronous in the design and sampled on the clock by the checkers
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  logic [63:0] cycle;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+  end
+
+  always #1.25 clk = ~clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= '0;
+    else cycle <= cycle + 64'd1;
+  end
+
+  // Design ports
+  logic [11:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic s_axis_chan_tvalid;
+  logic s_axis_chan_tready;
+  logic [127:0] s_axis_chan_tdata;
+  logic [13:0] s_axis_chan_tuser;
+  logic s_axis_chan_tlast;
+  logic s_axis_vec_tvalid;
+  logic s_axis_vec_tready;
+  logic [127:0] s_axis_vec_tdata;
+  logic [9:0] s_axis_vec_tuser;
+  logic s_axis_vec_tlast;
+  logic m_axis_llr_tvalid;
+  logic m_axis_llr_tready;
+  logic [255:0] m_axis_llr_tdata;
+  logic [10:0] m_axis_llr_tuser;
+  logic m_axis_llr_tlast;
+  logic irq;
+
+  lsd_top #(
+      .NUM_CORES  (NumCores),
+      .STORE_DEPTH(StoreDepth)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .s_axis_chan_tvalid(s_axis_chan_tvalid),
+      .s_axis_chan_tready(s_axis_chan_tready),
+      .s_axis_chan_tdata(s_axis_chan_tdata),
+      .s_axis_chan_tuser(s_axis_chan_tuser),
+      .s_axis_chan_tlast(s_axis_chan_tlast),
+      .s_axis_vec_tvalid(s_axis_vec_tvalid),
+      .s_axis_vec_tready(s_axis_vec_tready),
+      .s_axis_vec_tdata(s_axis_vec_tdata),
+      .s_axis_vec_tuser(s_axis_vec_tuser),
+      .s_axis_vec_tlast(s_axis_vec_tlast),
+      .m_axis_llr_tvalid(m_axis_llr_tvalid),
+      .m_axis_llr_tready(m_axis_llr_tready),
+      .m_axis_llr_tdata(m_axis_llr_tdata),
+      .m_axis_llr_tuser(m_axis_llr_tuser),
+      .m_axis_llr_tlast(m_axis_llr_tlast),
+      .irq(irq)
+  );
+
+  lsd_apb_master apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  lsd_axis_source #(
+      .DATA_W(128),
+      .USER_W(14),
+      .SEED_SALT(1)
+  ) chan_source (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .tvalid(s_axis_chan_tvalid),
+      .tready(s_axis_chan_tready),
+      .tdata(s_axis_chan_tdata),
+      .tuser(s_axis_chan_tuser),
+      .tlast(s_axis_chan_tlast)
+  );
+
+  lsd_axis_source #(
+      .DATA_W(128),
+      .USER_W(10),
+      .SEED_SALT(2)
+  ) vec_source (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .tvalid(s_axis_vec_tvalid),
+      .tready(s_axis_vec_tready),
+      .tdata(s_axis_vec_tdata),
+      .tuser(s_axis_vec_tuser),
+      .tlast(s_axis_vec_tlast)
+  );
+
+  lsd_axis_sink #(
+      .DATA_W(256),
+      .USER_W(11),
+      .SEED_SALT(3)
+  ) llr_sink (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .tvalid(m_axis_llr_tvalid),
+      .tready(m_axis_llr_tready),
+      .tdata(m_axis_llr_tdata),
+      .tuser(m_axis_llr_tuser),
+      .tlast(m_axis_llr_tlast)
+  );
+
+  // Run settings
+  string case_dir;
+  string case_name;
+  int unsigned seed = 1;
+  bit random_ready = 0;
+  int gap_percent = 0;
+  longint unsigned timeout = 200000;
+
+  // Case contents
+  logic [11:0] apb_address[$];
+  logic [31:0] apb_data[$];
+  logic [255:0] expected_data[$];
+  logic [10:0] expected_user[$];
+  logic expected_last[$];
+  int expected_latency[$];
+  string meta[string];
+
+  // Expectations derived from the stimulus
+  logic [31:0] cfg_table[TableEntries];
+  job_t jobs[$];
+  int vector_job[$];
+  bit loaded[longint];
+  int expected_short = 0;
+  int expected_index = 0;
+  int expected_dup = 0;
+  int expected_unloaded = 0;
+  int vector_jobs = 0;
+  int refused_writes = 0;
+
+  // Results
+  int failures = 0;
+  int beats_checked = 0;
+  int content_failures = 0;
+  int latency_failures = 0;
+  int latency_min[int];
+  int latency_max[int];
+  int latency_count[int];
+  bit irq_must_be_low = 0;
+
+  // Reporting
+  task automatic fail(input string message);
+    failures++;
+    if (failures <= 20) $display("FAIL case=%s seed=%0d %s", case_name, seed, message);
+    if (failures == 20) $display("lsd_tb: further failures are counted but not printed");
+  endtask
+
+  function automatic string beat_text(input logic [255:0] data, input logic [10:0] user,
+                                      input logic last);
+    return $sformatf("tdata=%064h tuser=%03h tlast=%0d", data, user, last);
+  endfunction
+
+  // Text helpers
+  function automatic bit is_hex(input string text);
+    if (text.len() == 0) return 0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte c = text.getc(i);
+      if (!((c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F"))) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit is_decimal(input string text);
+    if (text.len() == 0) return 0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte c = text.getc(i);
+      if (!(c >= "0" && c <= "9")) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit read_line(input int fd, output string line);
+    return $fgets(line, fd) != 0;
+  endfunction
+
+  function automatic void split(input string line, ref string tokens[$]);
+    string token = "";
+    tokens.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte c = line.getc(i);
+      if (c == " " || c == "\t" || c == "\n" || c == 8'h0D) begin
+        if (token.len() != 0) tokens.push_back(token);
+        token = "";
+      end else begin
+        token = {token, string'(c)};
+      end
+    end
+    if (token.len() != 0) tokens.push_back(token);
+  endfunction
+
+  // Figures of the interface document, computed here as an independent reference
+  function automatic job_t figures(input int cfg_index, input logic [31:0] word);
+    job_t job;
+    int   points;
+    int   children;
+    int   size;
+    int   early;
+    job.word = word;
+    job.cfg_index = cfg_index;
+    job.nt = int'(word[2:0]);
+    job.nr = int'(word[6:4]);
+    job.modulation = int'(word[9:8]);
+    job.k = int'(word[15:12]);
+    points = 2 << job.modulation;
+    children = (job.modulation == 0) ? 2 : 4;
+    size = (job.k < points) ? job.k : points;
+    job.s1 = size;
+    job.p = size;
+    for (int level = 2; level < 2 * job.nt; level++) begin
+      size  = (job.k < size * children) ? job.k : size * children;
+      early = int'(size >= 1 + 2 * children);
+      early += int'(size >= early + 1 + children);
+      job.p += 2 + size - early;
+    end
+    job.ii = (job.p + NumCores - 1) / NumCores;
+    if (job.nt > job.ii) job.ii = job.nt;
+    if ((2 * job.p + 13 + 4 * NumCores - 1) / (4 * NumCores) > job.ii)
+      job.ii = (2 * job.p + 13 + 4 * NumCores - 1) / (4 * NumCores);
+    job.l = 2 * job.p + 2 * job.nt + 34;
+    return job;
+  endfunction
+
+  function automatic longint loaded_key(input int job, input int subcarrier);
+    return longint'(job) * longint'(StoreDepth) + longint'(subcarrier);
+  endfunction
+
+  // Only the fields that decide legality are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit cfg_legal(input logic [31:0] word);
+    logic [2:0] nt = word[2:0];
+    logic [2:0] nr = word[6:4];
+    logic [3:0] k = word[15:12];
+    return nt >= 1 && nt <= 4 && nr >= nt && nr <= 4 && k >= 4 && k <= 12;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Case files
+  task automatic read_apb(input string path);
+    int fd;
+    int line_number = 0;
+    string line;
+    string tokens[$];
+    logic [31:0] address;
+    logic [31:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "lsd_tb: cannot open %s", path);
+    forever begin
+      bit well_formed;
+      if (!read_line(fd, line)) break;
+      line_number++;
+      split(line, tokens);
+      if (tokens.size() == 0) continue;
+      well_formed = tokens.size() == 3 && tokens[0] == "W";
+      well_formed &= tokens[1].len() == 3 && is_hex(tokens[1]);
+      well_formed &= tokens[2].len() == 8 && is_hex(tokens[2]);
+      if (!well_formed)
+        $fatal(1, "lsd_tb: %s line %0d cannot be parsed: %s", path, line_number, line);
+      void'($sscanf(tokens[1], "%h", address));
+      void'($sscanf(tokens[2], "%h", data));
+      if (address < 32'(RegCfgBase) || address > 32'h1F0 || address[3:0] != 4'h0)
+        $fatal(
+            1,
+            "lsd_tb: %s line %0d writes 0x%03h, only configuration entries are supported",
+            path,
+            line_number,
+            address
+        );
+      apb_address.push_back(address[11:0]);
+      apb_data.push_back(data);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic read_expected(input string path);
+    int fd;
+    int line_number = 0;
+    string line;
+    string tokens[$];
+    logic [255:0] data;
+    logic [15:0] user;
+    int latency;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "lsd_tb: cannot open %s", path);
+    forever begin
+      bit well_formed;
+      if (!read_line(fd, line)) break;
+      line_number++;
+      split(line, tokens);
+      if (tokens.size() == 0) continue;
+      well_formed = tokens.size() == 4;
+      well_formed &= tokens[0].len() == 64 && is_hex(tokens[0]);
+      well_formed &= tokens[1].len() == 3 && is_hex(tokens[1]);
+      well_formed &= (tokens[2] == "0" || tokens[2] == "1") && is_decimal(tokens[3]);
+      if (!well_formed)
+        $fatal(1, "lsd_tb: %s line %0d cannot be parsed: %s", path, line_number, line);
+      void'($sscanf(tokens[0], "%h", data));
+      void'($sscanf(tokens[1], "%h", user));
+      void'($sscanf(tokens[3], "%d", latency));
+      if (user[15:11] != 0) $fatal(1, "lsd_tb: %s line %0d tuser too wide", path, line_number);
+      expected_data.push_back(data);
+      expected_user.push_back(user[10:0]);
+      expected_last.push_back(tokens[2] == "1");
+      expected_latency.push_back(latency);
+    end
+    $fclose(fd);
+  endtask
+
+  // Flat JSON reader: every scalar is stored under its dotted path, such as "jobs.0.cfg_index"
+  task automatic read_meta(input string path);
+    int fd;
+    int c;
+    int pending = -1;
+    int depth = 0;
+    string name[32];
+    bit in_array[32];
+    int index[32];
+    string key[32];
+    bit has_key[32];
+    string text;
+    string child;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "lsd_tb: cannot open %s", path);
+    forever begin
+      if (pending >= 0) c = pending;
+      else c = $fgetc(fd);
+      pending = -1;
+      if (c < 0) break;
+
+      // Name a value would take in the open container
+      if (depth > 0) begin
+        string part = in_array[depth] ? $sformatf("%0d", index[depth]) : key[depth];
+        child = (name[depth] == "") ? part : {name[depth], ".", part};
+      end else begin
+        child = "";
+      end
+
+      if (c == " " || c == "\n" || c == 13 || c == "\t" || c == ":") begin
+        continue;
+      end else if (c == "{" || c == "[") begin
+        if (depth == 31) $fatal(1, "lsd_tb: %s nests too deep", path);
+        depth++;
+        name[depth] = child;
+        in_array[depth] = (c == "[");
+        index[depth] = 0;
+        has_key[depth] = 0;
+      end else if (c == "}" || c == "]") begin
+        if (depth == 0) $fatal(1, "lsd_tb: %s has an unmatched bracket", path);
+        depth--;
+      end else if (c == ",") begin
+        if (depth == 0) $fatal(1, "lsd_tb: %s has a stray comma", path);
+        if (in_array[depth]) index[depth]++;
+        else has_key[depth] = 0;
+      end else if (c == "\"") begin
+        text = "";
+        forever begin
+          c = $fgetc(fd);
+          if (c < 0) $fatal(1, "lsd_tb: %s ends inside a string", path);
+          if (c == "\"") break;
+          if (c == "\\") c = $fgetc(fd);
+          text = {text, string'(byte'(c))};
+        end
+        if (depth > 0 && !in_array[depth] && !has_key[depth]) begin
+          key[depth] = text;
+          has_key[depth] = 1;
+        end else begin
+          meta[child] = text;
+        end
+      end else begin
+        text = "";
+        while (!(c < 0 || c == "," || c == "}" || c == "]" || c == " " || c == "\n" || c == 13
+                 || c == "\t")) begin
+          text = {text, string'(byte'(c))};
+          c = $fgetc(fd);
+        end
+        pending = c;
+        meta[child] = text;
+      end
+    end
+    if (depth != 0) $fatal(1, "lsd_tb: %s ends inside a container", path);
+    $fclose(fd);
+  endtask
+
+  task automatic meta_int(input string path, output int value);
+    if (!meta.exists(path)) $fatal(1, "lsd_tb: meta.json has no %s", path);
+    if ($sscanf(meta[path], "%d", value) != 1)
+      $fatal(1, "lsd_tb: meta.json %s is not a number: %s", path, meta[path]);
+  endtask
+
+  task automatic meta_bool(input string path, output bit value);
+    if (!meta.exists(path)) $fatal(1, "lsd_tb: meta.json has no %s", path);
+    if (meta[path] != "true" && meta[path] != "false")
+      $fatal(1, "lsd_tb: meta.json %s is not a boolean: %s", path, meta[path]);
+    value = (meta[path] == "true");
+  endtask
+
+  task automatic expect_meta(input string path, input int value);
+    int stored;
+    meta_int(path, stored);
+    if (stored != value)
+      fail($sformatf("meta.json %s is %0d, the testbench derives %0d", path, stored, value));
+  endtask
+
+  // Jobs, matrix framing and loaded subcarriers from the stimulus, by the rules of the interface
+  // document, so that the error counters and error flags can be predicted.
+  task automatic derive_jobs();
+    bit   job_open = 0;
+    int   rows = 0;
+    int   current = 0;
+    int   job = -1;
+    job_t cfg;
+
+    for (int i = 0; i < TableEntries; i++) cfg_table[i] = CfgReset;
+    foreach (apb_address[i]) begin
+      logic [3:0] entry = apb_address[i][7:4];
+      if (cfg_legal(apb_data[i])) cfg_table[entry] = apb_data[i] & CfgMask;
+      else refused_writes++;
+    end
+
+    for (int i = 0; i < chan_source.beats(); i++) begin
+      int subcarrier = int'(chan_source.beat_user[i][9:0]);
+      if (subcarrier >= StoreDepth)
+        $fatal(1, "lsd_tb: channel beat %0d uses subcarrier %0d beyond STORE_DEPTH", i, subcarrier);
+      if (!job_open) begin
+        logic [3:0] entry = chan_source.beat_user[i][13:10];
+        job++;
+        cfg = figures(int'(entry), cfg_table[entry]);
+        jobs.push_back(cfg);
+        job_open = 1;
+        rows = 0;
+      end
+      if (rows > 0 && subcarrier != current) begin
+        expected_index++;
+        rows = 0;
+      end
+      if (rows == 0) current = subcarrier;
+      rows++;
+      if (rows == cfg.nr) begin
+        if (loaded.exists(loaded_key(job, subcarrier))) expected_dup++;
+        loaded[loaded_key(job, subcarrier)] = 1;
+        rows = 0;
+      end
+      if (chan_source.beat_last[i]) begin
+        if (rows > 0) expected_short++;
+        job_open = 0;
+      end
+    end
+    if (job_open) $fatal(1, "lsd_tb: the channel stream ends inside a job");
+
+    vector_jobs = 0;
+    for (int v = 0; v < vec_source.beats(); v++) begin
+      int subcarrier = int'(vec_source.beat_user[v]);
+      if (subcarrier >= StoreDepth)
+        $fatal(1, "lsd_tb: vector %0d uses subcarrier %0d beyond STORE_DEPTH", v, subcarrier);
+      if (vector_jobs >= jobs.size())
+        $fatal(1, "lsd_tb: vector %0d belongs to a job without channels", v);
+      vector_job.push_back(vector_jobs);
+      if (!loaded.exists(loaded_key(vector_jobs, subcarrier))) expected_unloaded++;
+      if (vec_source.beat_last[v]) vector_jobs++;
+    end
+    if (vec_source.beats() > 0 && !vec_source.beat_last[vec_source.beats()-1])
+      $fatal(1, "lsd_tb: the vector stream ends inside a job");
+    if (vector_jobs != jobs.size())
+      $fatal(1, "lsd_tb: %0d channel jobs but %0d vector jobs", jobs.size(), vector_jobs);
+  endtask
+
+  // The model's figures and flags must agree with the derivation above
+  task automatic check_case();
+    int value;
+    bit flag;
+    meta_int("num_cores", value);
+    if (value != NumCores)
+      $fatal(
+          1, "lsd_tb: the case assumes %0d cores, the testbench is built for %0d", value, NumCores
+      );
+    expect_meta("channel_beats", chan_source.beats());
+    expect_meta("vector_beats", vec_source.beats());
+    expect_meta("llr_beats", expected_data.size());
+    if (expected_data.size() != vec_source.beats())
+      $fatal(
+          1,
+          "lsd_tb: llr.txt holds %0d beats for %0d vectors",
+          expected_data.size(),
+          vec_source.beats()
+      );
+    if (meta.exists($sformatf("jobs.%0d.cfg_index", jobs.size())))
+      fail("meta.json lists more jobs than the channel stream holds");
+    foreach (jobs[j]) begin
+      expect_meta($sformatf("jobs.%0d.cfg_index", j), jobs[j].cfg_index);
+      expect_meta($sformatf("jobs.%0d.p", j), jobs[j].p);
+      expect_meta($sformatf("jobs.%0d.ii", j), jobs[j].ii);
+      expect_meta($sformatf("jobs.%0d.l", j), jobs[j].l);
+    end
+    for (int v = 0; v < vec_source.beats(); v++) begin
+      bit   is_loaded = loaded.exists(loaded_key(vector_job[v], int'(vec_source.beat_user[v])));
+      job_t cfg = jobs[vector_job[v]];
+      expect_meta($sformatf("vectors.%0d.job", v), vector_job[v]);
+      expect_meta($sformatf("vectors.%0d.cfg_index", v), cfg.cfg_index);
+      expect_meta($sformatf("vectors.%0d.l", v), cfg.l);
+      meta_bool($sformatf("vectors.%0d.loaded", v), flag);
+      if (flag != is_loaded)
+        fail($sformatf(
+             "vector=%0d meta.json loaded=%0d, the testbench derives %0d", v, flag, is_loaded));
+      if (expected_latency[v] != cfg.l)
+        fail($sformatf(
+             "vector=%0d llr.txt latency %0d, the formula gives %0d", v, expected_latency[v], cfg.l
+             ));
+      if (expected_user[v] != {!is_loaded, vec_source.beat_user[v]}
+          || expected_last[v] != vec_source.beat_last[v])
+        fail($sformatf(
+             "vector=%0d llr.txt %s disagrees with vec.txt",
+             v,
+             beat_text(
+                 expected_data[v], expected_user[v], expected_last[v]
+             )
+             ));
+    end
+  endtask
+
+  // Register access with checks
+  task automatic write_register(input logic [11:0] address, input logic [31:0] data,
+                                input bit error_expected);
+    logic error;
+    apb.write(address, data, error);
+    if (error !== error_expected)
+      fail($sformatf(
+           "APB write 0x%03h=0x%08h pslverr expected %0d got %0d",
+           address,
+           data,
+           error_expected,
+           error
+           ));
+  endtask
+
+  task automatic read_register(input logic [11:0] address, output logic [31:0] data);
+    logic error;
+    apb.read(address, data, error);
+    if (error !== 1'b0) fail($sformatf("APB read 0x%03h gave pslverr", address));
+  endtask
+
+  task automatic expect_register(input logic [11:0] address, input logic [31:0] mask,
+                                 input logic [31:0] value, input string what);
+    logic [31:0] data;
+    read_register(address, data);
+    if ((data & mask) !== (value & mask))
+      fail($sformatf(
+           "%s: register 0x%03h expected 0x%08h got 0x%08h (mask 0x%08h)",
+           what,
+           address,
+           value & mask,
+           data & mask,
+           mask
+           ));
+  endtask
+
+  task automatic check_entry(input int entry, input logic [31:0] word, input string what);
+    job_t cfg = figures(entry, word);
+    logic [11:0] base = RegCfgBase + 12'(16 * entry);
+    expect_register(base, 32'hFFFF_FFFF, word, {what, " CFG"});
+    expect_register(base + 12'h4, 32'hFFFF_FFFF, cfg.p, {what, " P"});
+    expect_register(base + 12'h8, 32'hFFFF_FFFF, cfg.ii, {what, " II"});
+    expect_register(base + 12'hC, 32'hFFFF_FFFF, cfg.l, {what, " L"});
+  endtask
+
+  // Reset: every ready, valid and irq output must stay low while rst_n is low
+  task automatic reset_design();
+    rst_n = 1'b0;
+    @(posedge clk);
+    repeat (8) begin
+      @(posedge clk);
+      if (s_axis_chan_tready !== 1'b0 || s_axis_vec_tready !== 1'b0 || m_axis_llr_tvalid !== 1'b0
+          || pready !== 1'b0 || irq !== 1'b0)
+        fail($sformatf(
+             "output high in reset: chan_tready=%b vec_tready=%b llr_tvalid=%b pready=%b irq=%b",
+             s_axis_chan_tready,
+             s_axis_vec_tready,
+             m_axis_llr_tvalid,
+             pready,
+             irq
+             ));
+    end
+    #100ps;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic configure();
+    logic [31:0] params;
+    params = {8'd0, 8'(TableEntries), 8'($clog2(StoreDepth)), 8'(NumCores)};
+    expect_register(RegId, 32'hFFFF_FFFF, IdValue, "ID");
+    expect_register(RegParams, 32'hFFFF_FFFF, params, "PARAMS");
+    expect_register(RegStatus, 32'h0000_0030, 32'h0, "STATUS after reset");
+    for (int i = 0; i < TableEntries; i++)
+      check_entry(i, CfgReset, $sformatf("entry %0d after reset", i));
+    foreach (apb_address[i]) write_register(apb_address[i], apb_data[i], !cfg_legal(apb_data[i]));
+
+    // Interrupts stay masked until the end
+    write_register(RegIrqEnable, 32'h0, 1'b0);
+    irq_must_be_low = 1;
+
+    for (int i = 0; i < TableEntries; i++) begin
+      bit written = 0;
+      foreach (apb_address[a]) if (apb_address[a] == RegCfgBase + 12'(16 * i)) written = 1;
+      if (written) check_entry(i, cfg_table[i], $sformatf("entry %0d after configuration", i));
+    end
+    foreach (jobs[j]) begin
+      logic [11:0] base = RegCfgBase + 12'(16 * jobs[j].cfg_index);
+      string what = $sformatf("job %0d from meta.json", j);
+      int value;
+      meta_int($sformatf("jobs.%0d.p", j), value);
+      expect_register(base + 12'h4, 32'hFFFF_FFFF, value, {what, " P"});
+      meta_int($sformatf("jobs.%0d.ii", j), value);
+      expect_register(base + 12'h8, 32'hFFFF_FFFF, value, {what, " II"});
+      meta_int($sformatf("jobs.%0d.l", j), value);
+      expect_register(base + 12'hC, 32'hFFFF_FFFF, value, {what, " L"});
+    end
+  endtask
+
+  // LLR stream, checked beat by beat as it arrives
+  task automatic check_beat(input int index);
+    logic [255:0] data = llr_sink.beat_data[index];
+    logic [10:0] user = llr_sink.beat_user[index];
+    logic last = llr_sink.beat_last[index];
+    int entry = jobs[vector_job[index]].cfg_index;
+    int expected = expected_latency[index];
+    longint accepted;
+    longint latency;
+    longint presented;
+    string want;
+    string got;
+
+    if (data !== expected_data[index] || user !== expected_user[index]
+        || last !== expected_last[index]) begin
+      want = beat_text(expected_data[index], expected_user[index], expected_last[index]);
+      got  = beat_text(data, user, last);
+      content_failures++;
+      fail($sformatf("vector=%0d expected %s got %s", index, want, got));
+    end
+
+    if (index >= vec_source.accepted()) begin
+      fail($sformatf("vector=%0d LLR beat taken before its vector was accepted", index));
+      return;
+    end
+    accepted  = longint'(vec_source.handshake_cycle[index]);
+    latency   = longint'(llr_sink.handshake_cycle[index]) - accepted;
+    presented = longint'(llr_sink.present_cycle[index]) - accepted;
+    if (!random_ready && latency != longint'(expected)) begin
+      latency_failures++;
+      fail($sformatf(
+           "vector=%0d latency expected %0d got %0d (accepted in cycle %0d)",
+           index,
+           expected,
+           latency,
+           accepted
+           ));
+    end
+    if (presented < longint'(expected)) begin
+      latency_failures++;
+      fail($sformatf(
+           "vector=%0d presented %0d cycles after acceptance, before L=%0d",
+           index,
+           presented,
+           expected
+           ));
+    end
+
+    if (!latency_count.exists(entry)) begin
+      latency_min[entry]   = int'(latency);
+      latency_max[entry]   = int'(latency);
+      latency_count[entry] = 0;
+    end
+    if (int'(latency) < latency_min[entry]) latency_min[entry] = int'(latency);
+    if (int'(latency) > latency_max[entry]) latency_max[entry] = int'(latency);
+    latency_count[entry]++;
+    beats_checked++;
+  endtask
+
+  task automatic collect_llr();
+    int index = 0;
+    while (index < expected_data.size()) begin
+      @(posedge clk);
+      while (index < llr_sink.received() && index < expected_data.size()) begin
+        check_beat(index);
+        index++;
+      end
+    end
+  endtask
+
+  // Acceptance times against the acceptance rule of the interface document. With tready held
+  // high every cycle is an advance cycle, so the slot parities and conditions 2 to 5 can be
+  // checked in clock cycles. Under backpressure only condition 1 is checked.
+  task automatic check_acceptance();
+    int accept[$];
+    int context_time[$];
+    int slot_end[$];
+    for (int v = 0; v < vec_source.accepted(); v++) begin
+      job_t cfg = jobs[vector_job[v]];
+      int   a = int'(vec_source.handshake_cycle[v]);
+      int   t = a + cfg.nt + 6;
+      int   slot = (v / NumCores) % 2;
+      int   s = t + 12 + ((t + 12 + slot) % 2);
+      accept.push_back(a);
+      context_time.push_back(t);
+      slot_end.push_back(s + 2 * cfg.p);
+      if (v == 0) continue;
+      begin
+        job_t previous = jobs[vector_job[v-1]];
+        int   present = int'(vec_source.present_cycle[v]);
+        int   earliest = accept[v-1] + previous.ii;
+        if (a < earliest)
+          fail($sformatf(
+               "vector=%0d accepted in cycle %0d, condition 1 allows %0d at the earliest",
+               v,
+               a,
+               earliest
+               ));
+        if (random_ready) continue;
+        if (present > earliest) earliest = present;
+        if (vector_job[v] == vector_job[v-1] && a != earliest)
+          fail($sformatf(
+               "vector=%0d accepted in cycle %0d, expected %0d within its job", v, a, earliest));
+        if (v >= 2 * NumCores && s < slot_end[v-2*NumCores])
+          fail($sformatf("vector=%0d accepted in cycle %0d breaks condition 2", v, a));
+        if (v >= 4 * NumCores && t < slot_end[v-4*NumCores])
+          fail($sformatf("vector=%0d accepted in cycle %0d breaks condition 3", v, a));
+        if (v >= NumCores
+            && t < context_time[v-NumCores] + (jobs[vector_job[v-NumCores]].s1 + 1) / 2)
+          fail($sformatf("vector=%0d accepted in cycle %0d breaks condition 4", v, a));
+        if (a + cfg.l < accept[v-1] + previous.l + cfg.nt)
+          fail($sformatf("vector=%0d accepted in cycle %0d breaks condition 5", v, a));
+      end
+    end
+  endtask
+
+  task automatic check_final_registers();
+    logic [31:0] status;
+    bit any_error = (expected_short + expected_index + expected_dup + expected_unloaded
+                     + refused_writes) > 0;
+    expect_register(RegVecCount, 32'hFFFF_FFFF, expected_data.size(), "VEC_COUNT");
+    expect_register(RegChanJobs, 32'hFFFF_FFFF, jobs.size(), "CHAN_JOBS");
+    expect_register(RegVecJobs, 32'hFFFF_FFFF, jobs.size(), "VEC_JOBS");
+    expect_register(RegErrShort, 32'h0000_FFFF, expected_short, "ERR_SHORT");
+    expect_register(RegErrIndex, 32'h0000_FFFF, expected_index, "ERR_INDEX");
+    expect_register(RegErrDup, 32'h0000_FFFF, expected_dup, "ERR_DUP");
+    expect_register(RegErrUnloaded, 32'h0000_FFFF, expected_unloaded, "ERR_UNLOADED");
+    expect_register(RegErrApb, 32'h0000_FFFF, refused_writes, "ERR_APB");
+    read_register(RegStatus, status);
+    if (status[5:4] != 2'b00)
+      fail($sformatf("STATUS 0x%08h shows BUSY or FLUSHED at the end", status));
+    expect_register(RegIrqStatus, 32'h0000_0003, {30'd0, any_error, 1'b1}, "IRQ_STATUS");
+
+    // irq follows IRQ_STATUS & IRQ_ENABLE
+    irq_must_be_low = 0;
+    write_register(RegIrqEnable, 32'h3, 1'b0);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b1) fail("irq low with IRQ_STATUS and IRQ_ENABLE set");
+    write_register(RegIrqStatus, 32'h3, 1'b0);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail("irq high after IRQ_STATUS was cleared");
+    expect_register(RegIrqStatus, 32'h0000_0003, 32'h0, "IRQ_STATUS after clearing");
+  endtask
+
+  function automatic string progress();
+    return $sformatf(
+        "channel beats %0d of %0d, vectors %0d of %0d, LLR beats %0d of %0d",
+        chan_source.accepted(),
+        chan_source.beats(),
+        vec_source.accepted(),
+        vec_source.beats(),
+        llr_sink.received(),
+        expected_data.size()
+    );
+  endfunction
+
+  // Watchdog and masked interrupt
+  always @(posedge clk) begin
+    if (rst_n && irq_must_be_low && irq === 1'b1) fail("irq high while IRQ_ENABLE is zero");
+    if (rst_n && cycle >= timeout)
+      $fatal(
+          1,
+          "FAIL case=%s seed=%0d timeout after %0d cycles, %s",
+          case_name,
+          seed,
+          timeout,
+          progress()
+      );
+  end
+
+  // Test sequence
+  initial begin : main
+    automatic string ready_mode = "high";
+    automatic int max_latency = 0;
+    automatic string summary = "";
+
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "lsd_tb: +case=<dir> is required");
+    case_name = case_dir;
+    for (int i = case_dir.len() - 1; i >= 0; i--) begin
+      if (case_dir.getc(i) == "/" && i < case_dir.len() - 1) begin
+        case_name = case_dir.substr(i + 1, case_dir.len() - 1);
+        break;
+      end
+    end
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("tready=%s", ready_mode));
+    void'($value$plusargs("gaps=%d", gap_percent));
+    void'($value$plusargs("timeout=%d", timeout));
+    if (ready_mode == "random") random_ready = 1;
+    else if (ready_mode != "high") $fatal(1, "lsd_tb: +tready must be high or random");
+    if (gap_percent < 0 || gap_percent > 90) $fatal(1, "lsd_tb: +gaps must be 0 to 90");
+
+    read_apb({case_dir, "/apb.txt"});
+    chan_source.load({case_dir, "/chan.txt"});
+    vec_source.load({case_dir, "/vec.txt"});
+    read_expected({case_dir, "/llr.txt"});
+    read_meta({case_dir, "/meta.json"});
+    derive_jobs();
+    check_case();
+    foreach (jobs[j]) if (jobs[j].l > max_latency) max_latency = jobs[j].l;
+    $display("lsd_tb: case %s, %0d register writes, %0d jobs, %0d channel beats, %0d vectors",
+             case_name, apb_address.size(), jobs.size(), chan_source.beats(), vec_source.beats());
+
+    chan_source.set_gaps(gap_percent, seed);
+    vec_source.set_gaps(gap_percent, seed + 1);
+    llr_sink.set_ready(random_ready, 50, seed + 2);
+
+    reset_design();
+    configure();
+
+    fork
+      chan_source.send();
+      vec_source.send();
+      collect_llr();
+    join
+
+    // Late or surplus beats
+    repeat (4 * max_latency + 256) @(posedge clk);
+    if (llr_sink.received() != expected_data.size())
+      fail($sformatf("expected %0d LLR beats got %0d", expected_data.size(), llr_sink.received()));
+
+    check_acceptance();
+    check_final_registers();
+    if (apb.wait_cycles != 0)
+      fail($sformatf(
+           "%0d APB wait states, every access must complete in two cycles", apb.wait_cycles));
+
+    foreach (latency_count[entry]) begin
+      automatic job_t  cfg = figures(entry, cfg_table[entry]);
+      automatic string figures_text = $sformatf("P=%0d II=%0d L=%0d", cfg.p, cfg.ii, cfg.l);
+      summary = {
+        summary,
+        $sformatf(
+            " cfg%0d=%08h(%s) %0d..%0d over %0d",
+            entry,
+            cfg.word,
+            figures_text,
+            latency_min[entry],
+            latency_max[entry],
+            latency_count[entry]
+        )
+      };
+    end
+    $display("lsd_tb: %s case=%s seed=%0d tready=%s gaps=%0d%%", (failures == 0) ? "PASS" : "FAIL",
+             case_name, seed, ready_mode, gap_percent);
+    $display("lsd_tb: %s, cycles %0d", progress(), cycle);
+    $display("lsd_tb: failures %0d (content %0d, latency %0d, other %0d)", failures,
+             content_failures, latency_failures, failures - content_failures - latency_failures);
+    $display("lsd_tb: measured latency per configuration:%s", summary);
+    if (failures != 0) $fatal(1, "lsd_tb: %0d failures", failures);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,75 @@
+# Top-level testbench
+
+TOP_DIR := $(BUILD)/top
+TOP_SIM := $(TOP_DIR)/obj/Vlsd_tb
+TOP_NUM_CORES ?= 8
+TOP_STORE_DEPTH ?= 1024
+TOP_TIMEOUT ?= 200000
+TOP_SEED ?= 1
+TOP_ARGS ?=
+
+TOP_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+  --top-module lsd_tb --Mdir $(TOP_DIR)/obj -o Vlsd_tb --build-jobs 2 \
+  +define+LSD_NUM_CORES=$(TOP_NUM_CORES) +define+LSD_STORE_DEPTH=$(TOP_STORE_DEPTH)
+
+.PHONY: top-build top-sim
+
+# The lint target checks the design with every warning. Here its unused-signal and
+# unused-parameter warnings are waived, so that a style finding in rtl/ does not stop the
+# functional run. Every other warning, and every warning in the testbench, stops the build.
+$(TOP_DIR)/rtl_waivers.vlt: dv/top/test.mk
+	@mkdir -p $(@D)
+	printf '`verilator_config\nlint_off -rule UNUSEDSIGNAL -file "rtl/*"\nlint_off -rule UNUSEDPARAM -file "rtl/*"\n' > $@
+
+# The simulator skips regeneration when no source changed, so the build always runs. Tests may
+# run in parallel, so the build and the case generation hold a lock.
+top-build: $(TOP_DIR)/rtl_waivers.vlt
+	@test -f $(RTL_F) || { echo "error: $(RTL_F) is missing, lsd_top cannot be built" >&2; exit 1; }
+	flock $(TOP_DIR)/.lock $(VERILATOR) $(TOP_VFLAGS) $(TOP_DIR)/rtl_waivers.vlt \
+	  -f $(RTL_F) -f dv/tb/lsd_tb.f
+
+$(BUILD)/cases/%/meta.json: dv/tests/cases/%.json dv/model/gen_case.py dv/model/lsd_model.py
+	rm -rf $(@D).tmp
+	$(PYTHON) dv/model/gen_case.py $< --out $(@D).tmp
+	rm -rf $(@D)
+	mv $(@D).tmp $(@D)
+
+top-sim:
+	@test -n "$(TOP_CASE)" || { echo "error: TOP_CASE is not set" >&2; exit 1; }
+	$(MAKE) --no-print-directory top-build
+	@mkdir -p $(BUILD)/cases
+	flock $(BUILD)/cases/.lock $(MAKE) --no-print-directory $(BUILD)/cases/$(TOP_CASE)/meta.json
+	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
+	  +case=$(BUILD)/cases/$(TOP_CASE) +seed=$(TOP_SEED) +timeout=$(TOP_TIMEOUT) $(TOP_ARGS)
+
+# Tests
+TESTS += top_2x2_16qam
+.PHONY: test-top_2x2_16qam
+test-top_2x2_16qam:
+	@dv/scripts/run_test.sh top_2x2_16qam $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_2x2_16qam TOP_SEED=1 TOP_ARGS=+tready=high
+
+TESTS += top_2x2_16qam_random_tready
+.PHONY: test-top_2x2_16qam_random_tready
+test-top_2x2_16qam_random_tready:
+	@dv/scripts/run_test.sh top_2x2_16qam_random_tready $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_2x2_16qam TOP_SEED=7 TOP_ARGS=+tready=random
+
+TESTS += top_2x2_16qam_two_jobs
+.PHONY: test-top_2x2_16qam_two_jobs
+test-top_2x2_16qam_two_jobs:
+	@dv/scripts/run_test.sh top_2x2_16qam_two_jobs $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_2x2_16qam_two_jobs TOP_SEED=1 TOP_ARGS=+tready=high
+
+TESTS += top_small_mixed
+.PHONY: test-top_small_mixed
+test-top_small_mixed:
+	@dv/scripts/run_test.sh top_small_mixed $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_small_mixed TOP_SEED=1 TOP_ARGS=+tready=high
+
+# Same case with random gaps on both inputs, latency still checked to the cycle
+TESTS += top_small_mixed_gaps
+.PHONY: test-top_small_mixed_gaps
+test-top_small_mixed_gaps:
+	@dv/scripts/run_test.sh top_small_mixed_gaps $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_small_mixed TOP_SEED=3 TOP_ARGS="+tready=high +gaps=25"
