@@ -1,0 +1,58 @@
+# QR unit tests: lint, the exhaustive rsqrt, the unit against the model at full rate, with gaps,
+# markers and flushes, and the floating-point accuracy bound of the specification
+
+QR_BUILD := $(BUILD)/qr
+QR_RTL := $(shell cat rtl/lsd_qr.f)
+QR_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial unique --build-jobs 2
+QR_RUN := +verilator+rand+reset+2
+QR_GEN := $(PYTHON) dv/qr/gen_qr_vectors.py
+
+TESTS += qr_lint qr_rsqrt qr_unit qr_unit_gaps qr_bound
+
+.PHONY: test-qr_lint test-qr_rsqrt test-qr_unit test-qr_unit_gaps test-qr_bound
+
+$(QR_BUILD)/unit/tb: $(QR_RTL) rtl/lsd_qr.f dv/qr/tb_qr.sv dv/qr/lint.vlt
+	$(VERILATOR) $(QR_VFLAGS) -Mdir $(QR_BUILD)/unit -o tb dv/qr/lint.vlt -f rtl/lsd_qr.f \
+	  dv/qr/tb_qr.sv --top-module tb_qr
+
+$(QR_BUILD)/rsqrt/tb: rtl/lsd_pkg.sv rtl/lsd_qr_pkg.sv rtl/lsd_rsqrt_table.sv rtl/lsd_rsqrt.sv \
+    dv/qr/tb_rsqrt.sv dv/qr/lint.vlt
+	$(VERILATOR) $(QR_VFLAGS) -Mdir $(QR_BUILD)/rsqrt -o tb dv/qr/lint.vlt rtl/lsd_pkg.sv \
+	  rtl/lsd_qr_pkg.sv rtl/lsd_rsqrt_table.sv rtl/lsd_rsqrt.sv dv/qr/tb_rsqrt.sv \
+	  --top-module tb_rsqrt
+
+# The generated table must match its generator
+test-qr_lint:
+	@mkdir -p $(QR_BUILD)
+	@dv/scripts/run_test.sh qr_lint bash -c '\
+	  $(VERILATOR) --lint-only -Wall dv/qr/lint.vlt -f rtl/lsd_qr.f --top-module lsd_qr && \
+	  $(SLANG) -f rtl/lsd_qr.f --top lsd_qr && \
+	  $(PYTHON) dv/scripts/gen_rsqrt_table.py $(QR_BUILD)/lsd_rsqrt_table.sv && \
+	  diff rtl/lsd_rsqrt_table.sv $(QR_BUILD)/lsd_rsqrt_table.sv'
+
+test-qr_rsqrt:
+	@mkdir -p $(QR_BUILD)
+	@dv/scripts/run_test.sh qr_rsqrt bash -c '\
+	  $(MAKE) --no-print-directory $(QR_BUILD)/rsqrt/tb && \
+	  $(QR_GEN) --seed 3 --rsqrt $(QR_BUILD)/rsqrt.cases && \
+	  $(QR_BUILD)/rsqrt/tb $(QR_RUN) +cases=$(QR_BUILD)/rsqrt.cases'
+
+# Back-to-back for the first half, then random gaps; two flushes among back-to-back matrices
+test-qr_unit:
+	@mkdir -p $(QR_BUILD)
+	@dv/scripts/run_test.sh qr_unit bash -c '\
+	  $(MAKE) --no-print-directory $(QR_BUILD)/unit/tb && \
+	  $(QR_GEN) --seed 1 --count 1000 --flushes 2 \
+	    --stim $(QR_BUILD)/unit.stim --expect $(QR_BUILD)/unit.expect && \
+	  $(QR_BUILD)/unit/tb $(QR_RUN) +stim=$(QR_BUILD)/unit.stim +expect=$(QR_BUILD)/unit.expect'
+
+test-qr_unit_gaps:
+	@mkdir -p $(QR_BUILD)
+	@dv/scripts/run_test.sh qr_unit_gaps bash -c '\
+	  $(MAKE) --no-print-directory $(QR_BUILD)/unit/tb && \
+	  $(QR_GEN) --seed 2 --count 600 --flushes 4 --gap-from 100 --max-gap 70 \
+	    --stim $(QR_BUILD)/gaps.stim --expect $(QR_BUILD)/gaps.expect && \
+	  $(QR_BUILD)/unit/tb $(QR_RUN) +stim=$(QR_BUILD)/gaps.stim +expect=$(QR_BUILD)/gaps.expect'
+
+test-qr_bound:
+	@dv/scripts/run_test.sh qr_bound $(QR_GEN) --seed 4 --bound 3000
