@@ -54,7 +54,7 @@ b (interference-free       17      11        saturated
 residual of a node)
 e (child residual)         18      11        exact, never overflows
 PED                        38 u    22        saturating add kept only as a guard
-corrected metric           40      22        signed
+corrected metric           39      22        signed
 LLR                        8       2         saturated to [-127, 127]
 =========================  ======  ========  ========================================================
 
@@ -322,5 +322,7 @@ compare stage makes all 48 comparisons and the merge stage turns ranks into one-
 LLR unit
 ~~~~~~~~
 
-The unit takes one stream (eight lanes) per cycle, so a vector uses it for ``Nt`` cycles. For each
-lane it forms the minimum over the candidates on each bit value with a tree of compare-selects.
+The unit takes one stream (eight lanes) per cycle, so a vector uses it for ``Nt`` cycles. When a
+list arrives we compare every pair of corrected metrics once (66 comparisons for 12 candidates).
+Each lane then picks the minimum on each bit value with a one-hot select, which is shallower than
+a tree of compare-selects and gives the same value.
