@@ -1,0 +1,97 @@
+// Assertions of the output buffer and the LLR stream
+module lsd_outbuf_checker
+  import lsd_pkg::*;
+#(
+    parameter int unsigned DEPTH = 8,
+    parameter int unsigned COUNT_W = 4,
+    parameter int unsigned ADVANCE_LIMIT = 6,
+    parameter int unsigned FLIGHT_W = 8
+) (
+    input logic clk,
+    // Assertions sample rst_n for disable iff, no flop resets synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic flush,
+    input logic advance,
+    input logic push,
+    input logic pop,
+    input logic [COUNT_W-1:0] count_q,
+    input logic vec_accept,
+    input logic [FLIGHT_W-1:0] flight_q,
+    input logic m_axis_llr_tvalid,
+    input logic m_axis_llr_tready,
+    input logic [AXIS_OUT_W-1:0] m_axis_llr_tdata,
+    input logic [LLR_USER_W-1:0] m_axis_llr_tuser,
+    input logic m_axis_llr_tlast
+);
+
+  // AXI4-Stream: a presented beat stays, unchanged, until it is taken
+  tvalid_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_axis_llr_tvalid && !m_axis_llr_tready) |=> m_axis_llr_tvalid);
+
+  tdata_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_axis_llr_tvalid && !m_axis_llr_tready) |=>
+      $stable(
+      {m_axis_llr_tdata, m_axis_llr_tuser, m_axis_llr_tlast}
+  ));
+
+  tvalid_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_llr_tvalid);
+
+  // Fill level
+  no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (push && !pop) |-> (32'(count_q) < DEPTH));
+
+  no_write_when_frozen_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> advance);
+
+  advance_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n) advance == (32'(count_q) < ADVANCE_LIMIT));
+
+  valid_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_llr_tvalid == (count_q != '0));
+
+  // Vectors in flight
+  flight_no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vec_accept && !pop && !flush) |-> (flight_q != '1));
+
+  flight_no_underflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pop && !vec_accept && !flush) |-> (flight_q != '0));
+
+  // Flush keeps at most the presented beat and takes no new ones
+  flush_no_push_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !push);
+
+  flush_keeps_one_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> (count_q <= COUNT_W'(1)));
+
+endmodule
+
+`ifndef SYNTHESIS
+bind lsd_outbuf lsd_outbuf_checker #(
+    .DEPTH        (DEPTH),
+    .COUNT_W      (COUNT_W),
+    .ADVANCE_LIMIT(ADVANCE_LIMIT),
+    .FLIGHT_W     (FLIGHT_W)
+) outbuf_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .flush            (flush),
+    .advance          (advance),
+    .push             (push),
+    .pop              (pop),
+    .count_q          (count_q),
+    .vec_accept       (vec_accept),
+    .flight_q         (flight_q),
+    .m_axis_llr_tvalid(m_axis_llr_tvalid),
+    .m_axis_llr_tready(m_axis_llr_tready),
+    .m_axis_llr_tdata (m_axis_llr_tdata),
+    .m_axis_llr_tuser (m_axis_llr_tuser),
+    .m_axis_llr_tlast (m_axis_llr_tlast)
+);
+`endif
