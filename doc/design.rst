@@ -40,10 +40,10 @@ quantity                   bits    fraction  notes
 H entry (I and Q)          12      8         input
 y sample (I and Q)         12      8         input
 noise variance ``nv``      16 u    14        input, variance of the complex noise per antenna
-QR working column ``a``    18      12        per component
+QR working column ``a``    20      14        per component
 column norm ``n``          32 u    16
-``q`` column               16      14        per component
-R (unscaled)               18      12
+``q`` column               18      16        per component
+R (unscaled)               20      14
 reciprocal square root w   17 u    15        with a shift ``s``, see below
 ``Q^H`` stored             14      12        per component
 R' stored                  16      11        R scaled by the constellation step A
@@ -97,9 +97,9 @@ Reciprocal square root
    ``v = floor(y * y / 2^15)``, ``c = 3 * 2^31 - u * v``, ``y = floor(y * c / 2^32)``.
 6. ``w = min(y, 2^16)``.
 
-Two helpers use it. ``sqrt12(n, w, s) = rnd(n * w, 11 + s)`` is the square root with 12 fraction
-bits, and ``scale14(a, w, s) = rnd(a * w, 5 + s)`` divides a component with 12 fraction bits by
-the square root, giving 14 fraction bits.
+Two helpers use it. ``sqrt14(n, w, s) = rnd(n * w, 9 + s)`` is the square root with 14 fraction
+bits, and ``scale16(a, w, s) = rnd(a * w, 5 + s)`` divides a component with 14 fraction bits by
+the square root, giving 16 fraction bits.
 
 MMSE sorted QR
 --------------
@@ -110,29 +110,31 @@ to 3 hold ``H`` (zero below ``Nr``) and rows 4 to 7 hold ``sigma * I`` (zero rig
 Zero rows change no sum, so the layout gives the same numbers as the compact ``[H; sigma I]``.
 
 Noise
-  ``(w, s) = rsqrt(4 * nv)``. Then ``sigma = sat(sqrt12(4 * nv, w, s), 18)``,
+  ``(w, s) = rsqrt(4 * nv)``. Then ``sigma = sat(sqrt14(4 * nv, w, s), 20)``,
   ``inv_nv = usat(rnd(w * w, 10 + 2s), 16)`` and ``beta = usat(rnd(nv * A2_q, 8), 24)``.
 
 Start
-  ``a_j[i] = 16 * H[i][j]`` for ``i < Nr``, ``a_j[4 + j] = sigma`` (real), other rows zero,
-  for every column ``j < Nt``. ``n_j = floor(sum_i (re^2 + im^2) / 2^8)`` over all rows.
+  ``a_j[i] = 64 * H[i][j]`` for ``i < Nr``, ``a_j[4 + j] = sigma`` (real), other rows zero,
+  for every column ``j < Nt``. ``n_j = floor(sum_i (re^2 + im^2) / 2^12)`` over all rows.
 
 Step ``k`` (0 to ``Nt - 1``)
   1. Pick the remaining column ``p`` with the smallest ``n_p``. A tie picks the lowest original
      column index. ``perm[k] = p``.
-  2. ``(w, s) = rsqrt(n_p)``, ``R[k][k] = sat(sqrt12(n_p, w, s), 18)`` and
-     ``q_k[i] = sat(scale14(a_p[i], w, s), 16)`` for the real and imaginary part of every row.
+  2. ``(w, s) = rsqrt(n_p)``, ``R[k][k] = sat(sqrt14(n_p, w, s), 20)`` and
+     ``q_k[i] = sat(scale16(a_p[i], w, s), 18)`` for the real and imaginary part of every row.
   3. For every remaining column ``j``, with ``c = pos(j)`` the step that later picks it:
 
      * ``r = sum_i conj(q_k[i]) * a_j[i]``, so ``r.re = sum (q.re a.re + q.im a.im)`` and
-       ``r.im = sum (q.re a.im - q.im a.re)``, then ``R[k][c] = sat(rnd(r, 14), 18)`` per part.
-     * ``a_j[i] = sat(a_j[i] - rnd(R[k][c] * q_k[i], 14), 18)`` per part, where the complex
+       ``r.im = sum (q.re a.im - q.im a.re)``, then ``R[k][c] = sat(rnd(r, 16), 20)`` per part.
+     * ``a_j[i] = sat(a_j[i] - rnd(R[k][c] * q_k[i], 16), 20)`` per part, where the complex
        product is ``(rr qr - ri qi, rr qi + ri qr)``.
-     * ``n_j = max(0, n_j - floor((rr^2 + ri^2) / 2^8))``.
+     * ``n_j = floor(sum_i (re^2 + im^2) / 2^12)`` over the updated ``a_j``. We recompute the norm
+       instead of downdating it, because a downdated norm of a nearly dependent column loses
+       most of its bits.
 
 Store
-  ``Q^H[k][i] = (sat(rnd(q_k[i].re, 2), 14), sat(-rnd(q_k[i].im, 2), 14))`` for ``k < Nt`` and
-  ``i < Nr``, zero elsewhere. ``R'[k][c] = sat(rnd(R[k][c] * A_q, 17), 16)`` per part. Unused
+  ``Q^H[k][i] = (sat(rnd(q_k[i].re, 4), 14), sat(-rnd(q_k[i].im, 4), 14))`` for ``k < Nt`` and
+  ``i < Nr``, zero elsewhere. ``R'[k][c] = sat(rnd(R[k][c] * A_q, 19), 16)`` per part. Unused
   entries and ``perm[k]`` for ``k >= Nt`` are zero.
 
 R' is upper triangular with a real, non-negative diagonal. The 16 stored values are the diagonal

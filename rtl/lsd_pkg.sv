@@ -70,12 +70,12 @@ package lsd_pkg;
 
   // QR unit
   localparam int unsigned QR_STEP_CYCLES = 16;
-  localparam int unsigned A_W = 18;
-  localparam int unsigned A_FRAC = 12;
+  localparam int unsigned A_W = 20;
+  localparam int unsigned A_FRAC = 14;
   localparam int unsigned NORM_W = 32;
   localparam int unsigned NORM_FRAC = 16;
-  localparam int unsigned Q_W = 16;
-  localparam int unsigned Q_FRAC = 14;
+  localparam int unsigned Q_W = 18;
+  localparam int unsigned Q_FRAC = 16;
   localparam int unsigned RSQRT_W = 17;
   localparam int unsigned RSQRT_FRAC = 15;
   localparam int unsigned RSQRT_SHIFT_W = 5;
