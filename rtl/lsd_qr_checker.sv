@@ -161,6 +161,13 @@ module lsd_qr_checker
         tok[ANSWER] |-> rsqrt_rsp_valid && (rsqrt_rsp_tag == TAG_W'(requester)));
   end
 
+  // Each step copies its inputs before the step ahead of it writes the next matrix over them
+  for (genvar k = 0; k + 1 < QR_STEPS; k++) begin : g_window
+    if (!step_window_ok(k)) begin : g_overlap
+      $error("step %0d copies its inputs after step %0d overwrites them", k + 1, k);
+    end
+  end
+
   rsqrt_answer_a :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       rsqrt_req_valid |-> ##RSQRT_LATENCY rsqrt_rsp_valid &&

@@ -8,25 +8,29 @@ package lsd_qr_pkg;
   localparam int unsigned QR_STEPS = MAX_NT;
 
   // Working widths
-  localparam int unsigned MUL_W = 18;
-  localparam int unsigned PROD_W = 2 * MUL_W;
-  localparam int unsigned ACC_W = 40;
+  localparam int unsigned PROD_W = A_W + Q_W;
+  localparam int unsigned ACC_W = PROD_W + 6;
+  localparam int unsigned SQUARE_W = 2 * A_W;
+  localparam int unsigned NORM_ACC_W = SQUARE_W + 4;
+  localparam int unsigned NORM_SHIFT = 2 * A_FRAC - NORM_FRAC;
   localparam int unsigned WIDE_W = 56;
   localparam int unsigned SQ_W = 2 * IQ_W;
   localparam int unsigned HSUM_W = SQ_W + 4;
 
+  // rsqrt returns w with 1 / sqrt(n) = w 2^(RSQRT_EXP - s), and A_q carries 16 fraction bits
+  localparam int unsigned RSQRT_EXP = 8;
+  localparam int unsigned STEP_A_FRAC = 16;
+
   // Offsets of the rsqrt pipeline and the column steps
-  localparam int unsigned RSQRT_LATENCY = 10;
-  localparam int unsigned START_SPAN = 14;
-  localparam int unsigned STEP_COPY = 9;
-  localparam int unsigned STEP_RSQRT = STEP_COPY + 1;
+  localparam int unsigned RSQRT_LATENCY = 9;
+  localparam int unsigned START_SPAN = RSQRT_LATENCY + 4;
+  localparam int unsigned STEP_COPY = RSQRT_LATENCY - 1;
+  localparam int unsigned STEP_RSQRT = RSQRT_LATENCY;
   localparam int unsigned STEP_Q = STEP_RSQRT;
   localparam int unsigned STEP_RKK = STEP_RSQRT + 2;
   localparam int unsigned STEP_R = STEP_RSQRT + 2;
-  localparam int unsigned STEP_U = STEP_R + 6;
-  localparam int unsigned STEP_BUNDLE = STEP_U + 1;
-  localparam int unsigned STEP_FINAL = STEP_RKK + 2;
-  localparam int unsigned STEP_TOKENS = 26;
+  localparam int unsigned STEP_FINAL = STEP_RKK + 1;
+  localparam int unsigned STEP_TOKENS = 24;
 
   typedef struct packed {
     logic signed [A_W-1:0] im;
@@ -69,25 +73,25 @@ package lsd_qr_pkg;
     LANE_UPROD = 2'd3
   } lsd_qr_lane_op_e;
 
-  typedef enum logic [2:0] {
-    MISC_IDLE   = 3'd0,
-    MISC_SQRT   = 3'd1,
-    MISC_RKK    = 3'd2,
-    MISC_SQUARE = 3'd3,
-    MISC_SCALE  = 3'd4
+  typedef enum logic [1:0] {
+    MISC_IDLE  = 2'd0,
+    MISC_SQRT  = 2'd1,
+    MISC_RKK   = 2'd2,
+    MISC_SCALE = 2'd3
   } lsd_qr_misc_op_e;
 
-  // Lanes of four multipliers per step, and the batches that cover one column
+  // Lanes of four multipliers per step, and the batches that cover one column. Every step with
+  // columns left to update gets four lanes, which keeps the norm recompute off the latency.
+  function automatic int unsigned step_remaining(input int unsigned k);
+    return MAX_NT - 1 - k;
+  endfunction
+
   function automatic int unsigned step_lanes(input int unsigned k);
-    return MAX_NT - k;
+    return (step_remaining(k) > 0) ? MAX_NT : 1;
   endfunction
 
   function automatic int unsigned step_batches(input int unsigned k);
     return (QR_ROWS + step_lanes(k) - 1) / step_lanes(k);
-  endfunction
-
-  function automatic int unsigned step_remaining(input int unsigned k);
-    return MAX_NT - 1 - k;
   endfunction
 
   function automatic int unsigned step_q_rows(input int unsigned k);
@@ -98,13 +102,28 @@ package lsd_qr_pkg;
     return (step_q_rows(k) + 2 * step_lanes(k) - 1) / (2 * step_lanes(k));
   endfunction
 
-  // Squares of column c's R entry, and the last cycle that writes a new norm
-  function automatic int unsigned step_square(input int unsigned k, input int unsigned c);
-    return STEP_R + 2 + step_batches(k) * (c + 1);
+  // First update batch. It follows the last projection batch, and column 0's R must be back
+  // from the accumulator.
+  function automatic int unsigned step_update(input int unsigned k);
+    int unsigned after_r;
+    int unsigned first_r;
+    after_r = STEP_R + step_remaining(k) * step_batches(k);
+    first_r = STEP_R + step_batches(k) + 1;
+    return (after_r > first_r) ? after_r : first_r;
   endfunction
 
+  // Scaling of column c's R, once every R is back
+  function automatic int unsigned step_scale(input int unsigned k, input int unsigned c);
+    return step_update(k) + c;
+  endfunction
+
+  // A product, the updated entry, its square and the norm sum follow each update batch
   function automatic int unsigned step_span(input int unsigned k);
-    return step_square(k, step_remaining(k) - 1) + 2;
+    return step_update(k) + step_remaining(k) * step_batches(k) + 3;
+  endfunction
+
+  function automatic int unsigned step_bundle(input int unsigned k);
+    return (step_remaining(k) > 0) ? step_update(k) + 1 : STEP_FINAL;
   endfunction
 
   // Start offset of step k from the acceptance cycle. A step waits an extra cycle when its
@@ -120,6 +139,15 @@ package lsd_qr_pkg;
       taken[start%QR_STEP_CYCLES] = 1'b1;
     end
     return start;
+  endfunction
+
+  // Step k writes its outputs for one matrix from step_update(k) + 1 to its span. Step k + 1
+  // copies them STEP_COPY cycles after its start, so that copy must come before step k writes
+  // the next matrix.
+  function automatic logic step_window_ok(input int unsigned k);
+    int unsigned copy;
+    copy = step_start(k + 1) - step_start(k) + STEP_COPY;
+    return step_update(k) + 1 + QR_STEP_CYCLES >= copy;
   endfunction
 
   localparam int unsigned QR_LATENCY = step_start(QR_STEPS - 1) + STEP_FINAL + 1;
@@ -153,18 +181,26 @@ package lsd_qr_pkg;
     return WIDE_W'(1) <<< (shift - 1);
   endfunction
 
-  // R scaled by the constellation step, rnd(x * A_q, 17) saturated to 16 bits
-  function automatic logic signed [R_W-1:0] scale_r(input logic signed [PROD_W-1:0] product);
-    logic signed [WIDE_W-1:0] sum;
-    sum = WIDE_W'(product) + WIDE_W'(1 << 16);
-    return sat_q(sum >>> 17);
+  function automatic logic signed [R_W-1:0] sat_r(input logic signed [WIDE_W-1:0] x);
+    if (x > WIDE_W'((1 << (R_W - 1)) - 1)) return R_W'((1 << (R_W - 1)) - 1);
+    if (x < -WIDE_W'(1 << (R_W - 1))) return R_W'(1 << (R_W - 1));
+    return x[R_W-1:0];
   endfunction
 
-  // Stored Q^H part, sat(rnd(q, 2), 14), negated for the imaginary part
+  // R scaled by the constellation step
+  localparam int unsigned SCALE_SHIFT = A_FRAC + STEP_A_FRAC - SEARCH_FRAC;
+
+  function automatic logic signed [R_W-1:0] scale_r(input logic signed [PROD_W-1:0] product);
+    return sat_r((WIDE_W'(product) + round_bit(SCALE_SHIFT)) >>> SCALE_SHIFT);
+  endfunction
+
+  // Stored Q^H part, negated for the imaginary part
+  localparam int unsigned QH_SHIFT = Q_FRAC - QH_FRAC;
+
   function automatic logic signed [QH_W-1:0] round_qh(input logic signed [Q_W-1:0] q,
                                                       input logic negate);
     logic signed [WIDE_W-1:0] rounded;
-    rounded = (WIDE_W'(q) + WIDE_W'(2)) >>> 2;
+    rounded = (WIDE_W'(q) + round_bit(QH_SHIFT)) >>> QH_SHIFT;
     return sat_qh(negate ? -rounded : rounded);
   endfunction
 

@@ -21,7 +21,9 @@ module lsd_qr_start
   localparam int unsigned T_SIGMA = RSQRT_LATENCY;
   localparam int unsigned T_SIGMA2 = RSQRT_LATENCY + 2;
   localparam int unsigned T_WRITE = START_SPAN - 1;
-  localparam int unsigned MUL_U_W = 18;
+  localparam int unsigned MUL_U_W = A_W;
+  localparam int unsigned SIGMA_SHIFT = NORM_FRAC + RSQRT_FRAC - A_FRAC - RSQRT_EXP;
+  localparam int unsigned START_SHIFT = A_FRAC - IQ_FRAC;
   localparam int unsigned INV_PROD_W = 2 * RSQRT_W;
 
   // Only matrices load this register, so its marker bit is never read
@@ -144,14 +146,14 @@ module lsd_qr_start
     end
   end
 
-  // sigma = sat(rnd(4 nv w, 11 + s), 18) and inv_nv = usat(rnd(w w, 10 + 2 s), 16)
+  // sigma = sat(sqrt14(4 nv, w, s), 20) and inv_nv = usat(rnd(w w, 10 + 2 s), 16)
   always_ff @(posedge clk) begin
     if (tok[T_SIGMA+1]) begin
       logic [WIDE_W-1:0] sigma_wide;
       logic [WIDE_W-1:0] inv_wide;
       int unsigned sigma_shift;
       int unsigned inv_shift;
-      sigma_shift = 11 + int'(shift_q);
+      sigma_shift = SIGMA_SHIFT + int'(shift_q);
       inv_shift = 10 + 2 * int'(shift_q);
       sigma_wide = (WIDE_W'(mul_q) + round_bit(sigma_shift)) >> sigma_shift;
       inv_wide = (WIDE_W'(inv_prod_q) + round_bit(inv_shift)) >> inv_shift;
@@ -168,13 +170,13 @@ module lsd_qr_start
       for (int unsigned column = 0; column < MAX_NT; column++) begin
         start_cols[column].active <= column < int'(in_q.nt);
         start_cols[column].index  <= 2'(column);
-        start_cols[column].norm   <= NORM_W'(hsum_q[column]) + NORM_W'(mul_q >> 8);
+        start_cols[column].norm   <= NORM_W'(hsum_q[column]) + NORM_W'(mul_q >> NORM_SHIFT);
         start_cols[column].rcol   <= '0;
         for (int unsigned row = 0; row < MAX_NR; row++) begin
           lsd_iq_t value;
           value = entry_of(in_q.h, in_q.nr, in_q.nt, row, column);
-          start_cols[column].a[row].re <= A_W'(value.re) <<< 4;
-          start_cols[column].a[row].im <= A_W'(value.im) <<< 4;
+          start_cols[column].a[row].re <= A_W'(value.re) <<< START_SHIFT;
+          start_cols[column].a[row].im <= A_W'(value.im) <<< START_SHIFT;
           start_cols[column].a[MAX_NR+row].re <=
               ((row == column) && (column < int'(in_q.nt))) ? sigma_q : '0;
           start_cols[column].a[MAX_NR+row].im <= '0;

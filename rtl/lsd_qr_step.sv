@@ -1,10 +1,11 @@
 // Column step K of the sorted QR. In its first cycle it picks the remaining column with the
-// smallest norm and sends that norm to the shared rsqrt. Nine cycles later it copies its input
-// columns into a working set, so the previous step can write the next matrix meanwhile. When the
-// rsqrt answers, its lanes of four multipliers form q, then the projections r of the remaining
-// columns batch by batch, then the updated columns, while two more multipliers handle R_kk, the
-// squares for the norms and the scaling by A. Every operation sits at a fixed offset from the
-// start, chosen so that no multiplier is used twice in the same cycle of the 16-cycle frame.
+// smallest norm and sends that norm to the shared rsqrt. A cycle before the answer it copies its
+// input columns into a working set, so the previous step can write the next matrix meanwhile.
+// When the rsqrt answers, its lanes of four multipliers form q, then the projections r of the
+// remaining columns batch by batch, then the updated columns, whose entries two square
+// multipliers per lane turn into the new norms. Two more multipliers handle R_kk and the scaling
+// by A. Every operation sits at a fixed offset from the start, chosen so that no multiplier is
+// used twice in the same cycle of the 16-cycle frame.
 module lsd_qr_step
   import lsd_pkg::*;
   import lsd_qr_pkg::*;
@@ -31,17 +32,19 @@ module lsd_qr_step
   localparam int unsigned BATCHES = step_batches(K);
   localparam int unsigned Q_ROWS = step_q_rows(K);
   localparam int unsigned Q_BATCHES = step_q_batches(K);
-  localparam int unsigned PAIRS = (LANES + 1) / 2;
+  localparam int unsigned STEP_U = step_update(K);
   localparam int unsigned R_SLOTS = (REMAIN > 0) ? REMAIN : 1;
-  localparam int unsigned PART_W = PROD_W + 2;
+  localparam int unsigned SCALE_W = 18;
   localparam int unsigned MISC_X_W = NORM_W + 1;
   localparam int unsigned MISC_Y_W = RSQRT_W + 2;
   localparam int unsigned MISC_PROD_W = MISC_X_W + MISC_Y_W;
   localparam int unsigned BATCH_W = 3;
   localparam int unsigned COL_W = 2;
-  localparam int unsigned T_BUNDLE = (REMAIN > 0) ? STEP_BUNDLE : STEP_FINAL;
-  localparam logic signed [WIDE_W-1:0] ROUND_DOWN = WIDE_W'(14'h1FFF);
-  localparam logic signed [WIDE_W-1:0] NORM_ROUND_DOWN = WIDE_W'(8'hFF);
+  localparam int unsigned T_BUNDLE = step_bundle(K);
+  localparam int unsigned R_SHIFT = Q_FRAC;
+  localparam int unsigned Q_SHIFT = A_FRAC + RSQRT_FRAC - Q_FRAC - RSQRT_EXP;
+  localparam int unsigned RKK_SHIFT = NORM_FRAC + RSQRT_FRAC - A_FRAC - RSQRT_EXP;
+  localparam logic signed [WIDE_W-1:0] ROUND_DOWN = WIDE_W'((1 << (R_SHIFT - 1)) - 1);
 
   // Pick
   logic [1:0] pick;
@@ -116,6 +119,7 @@ module lsd_qr_step
   // the operand multiplexers in front of the multipliers are steered straight from flops.
   lsd_qr_lane_op_e               lane_op_next;
   logic            [  COL_W-1:0] lane_col_next;
+  logic            [        1:0] lane_slot_next;
   logic            [BATCH_W-1:0] lane_batch_next;
   logic            [        2:0] lane_claims;
   lsd_qr_misc_op_e               misc_op_next;
@@ -157,32 +161,26 @@ module lsd_qr_step
         misc_claims  = misc_claims + 1'b1;
       end
       for (int c = 0; c < int'(REMAIN); c++) begin
-        if (tok[t-1] && (t == step_square(K, c))) begin
-          misc_op_next  = MISC_SQUARE;
-          misc_col_next = COL_W'(c);
-          misc_claims   = misc_claims + 1'b1;
-        end
-        if (tok[t-1] && (t == step_square(K, c) + 1)) begin
+        if (tok[t-1] && (t == step_scale(K, c))) begin
           misc_op_next  = MISC_SCALE;
           misc_col_next = COL_W'(c);
           misc_claims   = misc_claims + 1'b1;
         end
       end
     end
+    lane_slot_next = 2'(source(int'(lane_col_next), work_pick_q));
   end
 
-  // Operations of this cycle, and one and two cycles on
+  // Operations of this cycle and the next
   lsd_qr_lane_op_e               lane_op;
   logic            [  COL_W-1:0] lane_col;
+  logic            [        1:0] lane_slot;
   logic            [BATCH_W-1:0] lane_batch;
   lsd_qr_misc_op_e               misc_op;
   logic            [  COL_W-1:0] misc_col;
   lsd_qr_lane_op_e               lane_op_q;
   logic            [  COL_W-1:0] lane_col_q;
   logic            [BATCH_W-1:0] lane_batch_q;
-  logic                          acc_en_q;
-  logic            [  COL_W-1:0] acc_col_q;
-  logic            [BATCH_W-1:0] acc_batch_q;
   lsd_qr_misc_op_e               misc_op_q;
   // The last step has no remaining columns, so it leaves the column of its misc operations unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -193,44 +191,39 @@ module lsd_qr_step
     if (!rst_n) begin
       lane_op      <= LANE_IDLE;
       lane_col     <= '0;
+      lane_slot    <= '0;
       lane_batch   <= '0;
       misc_op      <= MISC_IDLE;
       misc_col     <= '0;
       lane_op_q    <= LANE_IDLE;
       lane_col_q   <= '0;
       lane_batch_q <= '0;
-      acc_en_q     <= 1'b0;
-      acc_col_q    <= '0;
-      acc_batch_q  <= '0;
       misc_op_q    <= MISC_IDLE;
       misc_col_q   <= '0;
     end else begin
       lane_op      <= lane_op_next;
       lane_col     <= lane_col_next;
+      lane_slot    <= lane_slot_next;
       lane_batch   <= lane_batch_next;
       misc_op      <= misc_op_next;
       misc_col     <= misc_col_next;
       lane_op_q    <= lane_op;
       lane_col_q   <= lane_col;
       lane_batch_q <= lane_batch;
-      acc_en_q     <= lane_op_q == LANE_RPROD;
-      acc_col_q    <= lane_col_q;
-      acc_batch_q  <= lane_batch_q;
       misc_op_q    <= misc_op;
       misc_col_q   <= misc_col;
     end
   end
 
   // Lane operands
-  lsd_qr_q_t [QR_ROWS-1:0] q_q;
+  lsd_qr_q_t    [QR_ROWS-1:0] q_q;
   lsd_qr_cplx_t [R_SLOTS-1:0] rval_q;
-  logic signed [MUL_W-1:0] lane_x[LANES][4];
-  logic signed [MUL_W-1:0] lane_y[LANES][4];
+  logic signed  [    A_W-1:0] lane_x [LANES][4];
+  logic signed  [    Q_W-1:0] lane_y [LANES][4];
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       int unsigned row;
-      int unsigned slot;
       lsd_qr_cplx_t a0;
       lsd_qr_cplx_t a1;
       lsd_qr_q_t q;
@@ -238,7 +231,6 @@ module lsd_qr_step
       lane_x[lane] = '{default: '0};
       lane_y[lane] = '{default: '0};
       row = 0;
-      slot = 0;
       a0 = '0;
       a1 = '0;
       q = '0;
@@ -254,13 +246,12 @@ module lsd_qr_step
           end
         end
         LANE_RPROD: begin
-          row  = int'(lane_batch) * LANES + lane;
-          slot = source(int'(lane_col), work_pick_q);
-          if ((row < QR_ROWS) && (slot < SLOTS)) begin
-            a0 = work_cols_q[slot].a[row];
+          row = int'(lane_batch) * LANES + lane;
+          if ((row < QR_ROWS) && (int'(lane_slot) < SLOTS)) begin
+            a0 = work_cols_q[lane_slot].a[row];
             q = q_q[row];
             lane_x[lane] = '{a0.re, a0.im, a0.im, a0.re};
-            lane_y[lane] = '{MUL_W'(q.re), MUL_W'(q.im), MUL_W'(q.re), MUL_W'(q.im)};
+            lane_y[lane] = '{q.re, q.im, q.re, q.im};
           end
         end
         LANE_UPROD: begin
@@ -269,7 +260,7 @@ module lsd_qr_step
             r = rval_q[lane_col];
             q = q_q[row];
             lane_x[lane] = '{r.re, r.im, r.re, r.im};
-            lane_y[lane] = '{MUL_W'(q.re), MUL_W'(q.im), MUL_W'(q.im), MUL_W'(q.re)};
+            lane_y[lane] = '{q.re, q.im, q.im, q.re};
           end
         end
         default: ;
@@ -293,14 +284,14 @@ module lsd_qr_step
     end
   end
 
-  // q = sat(scale14(a, w, s), 16)
+  // q = sat(scale16(a, w, s), 18)
   always_ff @(posedge clk) begin
     if (lane_op_q == LANE_QPROD) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         int unsigned row;
         int unsigned shift;
         row   = 2 * (int'(lane_batch_q) * LANES + lane);
-        shift = 5 + int'(shift_q);
+        shift = Q_SHIFT + int'(shift_q);
         if (row < Q_ROWS) begin
           for (int unsigned m = 0; m < 4; m++) begin
             logic signed [WIDE_W-1:0] rounded;
@@ -315,47 +306,28 @@ module lsd_qr_step
     end
   end
 
-  // Projections: pairs of lanes first, then the running sum over the batches of a column
-  logic signed [PART_W-1:0] part_re_q[PAIRS];
-  logic signed [PART_W-1:0] part_im_q[PAIRS];
-  logic signed [ ACC_W-1:0] acc_re_q;
-  logic signed [ ACC_W-1:0] acc_im_q;
-  logic signed [ ACC_W-1:0] acc_re;
-  logic signed [ ACC_W-1:0] acc_im;
+  // Projections, summed over the lanes and then over the batches of a column
+  logic signed [ACC_W-1:0] acc_re_q;
+  logic signed [ACC_W-1:0] acc_im_q;
+  logic signed [ACC_W-1:0] acc_re;
+  logic signed [ACC_W-1:0] acc_im;
+
+  always_comb begin
+    acc_re = (lane_batch_q == '0) ? ACC_W'(round_bit(R_SHIFT)) : acc_re_q;
+    acc_im = (lane_batch_q == '0) ? ACC_W'(round_bit(R_SHIFT)) : acc_im_q;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      acc_re = acc_re + ACC_W'(prod_q[lane][0]) + ACC_W'(prod_q[lane][1]);
+      acc_im = acc_im + ACC_W'(prod_q[lane][2]) - ACC_W'(prod_q[lane][3]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (lane_op_q == LANE_RPROD) begin
-      for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-        logic signed [PART_W-1:0] sum_re;
-        logic signed [PART_W-1:0] sum_im;
-        sum_re = '0;
-        sum_im = '0;
-        for (int unsigned lane = 2 * pair; (lane < 2 * pair + 2) && (lane < LANES); lane++) begin
-          sum_re = sum_re + PART_W'(prod_q[lane][0]) + PART_W'(prod_q[lane][1]);
-          sum_im = sum_im + PART_W'(prod_q[lane][2]) - PART_W'(prod_q[lane][3]);
-        end
-        part_re_q[pair] <= sum_re;
-        part_im_q[pair] <= sum_im;
-      end
-    end
-  end
-
-  always_comb begin
-    acc_re = (acc_batch_q == '0) ? ACC_W'(1 << 13) : acc_re_q;
-    acc_im = (acc_batch_q == '0) ? ACC_W'(1 << 13) : acc_im_q;
-    for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-      acc_re = acc_re + ACC_W'(part_re_q[pair]);
-      acc_im = acc_im + ACC_W'(part_im_q[pair]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (acc_en_q) begin
       acc_re_q <= acc_re;
       acc_im_q <= acc_im;
-      if (acc_batch_q == BATCH_W'(BATCHES - 1)) begin
-        rval_q[acc_col_q].re <= sat_a(WIDE_W'(acc_re >>> 14));
-        rval_q[acc_col_q].im <= sat_a(WIDE_W'(acc_im >>> 14));
+      if (lane_batch_q == BATCH_W'(BATCHES - 1)) begin
+        rval_q[lane_col_q].re <= sat_a(WIDE_W'(acc_re >>> R_SHIFT));
+        rval_q[lane_col_q].im <= sat_a(WIDE_W'(acc_im >>> R_SHIFT));
       end
     end
   end
@@ -363,18 +335,19 @@ module lsd_qr_step
   // Misc multipliers
   logic signed [        A_W-1:0] rkk_q;
   logic signed [        R_W-1:0] rkk_scaled_q;
+  logic signed [        R_W-1:0] rkk_scaled;
   logic signed [   MISC_X_W-1:0] misc_x;
   logic signed [   MISC_Y_W-1:0] misc_y;
-  logic signed [      MUL_W-1:0] misc_u;
-  logic signed [      MUL_W-1:0] misc_v;
+  logic signed [        A_W-1:0] misc_u;
+  logic signed [    SCALE_W-1:0] misc_v;
   logic signed [MISC_PROD_W-1:0] misc_xy_q;
-  // The last step has no squares or scaled entries of remaining columns for this product
+  // The last step has no scaled entries of remaining columns for this product
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [     PROD_W-1:0] misc_uv_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [      MUL_W-1:0] step_a;
+  logic signed [    SCALE_W-1:0] step_a;
 
-  assign step_a = MUL_W'(step_q16(work_bundle_q.modulation));
+  assign step_a = SCALE_W'(step_q16(work_bundle_q.modulation));
 
   always_comb begin
     misc_x = '0;
@@ -389,12 +362,6 @@ module lsd_qr_step
       MISC_RKK: begin
         misc_x = MISC_X_W'(rkk_q);
         misc_y = MISC_Y_W'(step_a);
-      end
-      MISC_SQUARE: begin
-        misc_x = MISC_X_W'(rval_q[misc_col].re);
-        misc_y = MISC_Y_W'(rval_q[misc_col].re);
-        misc_u = rval_q[misc_col].im;
-        misc_v = rval_q[misc_col].im;
       end
       MISC_SCALE: begin
         misc_x = MISC_X_W'(rval_q[misc_col].re);
@@ -413,11 +380,11 @@ module lsd_qr_step
     end
   end
 
-  // R_kk = sat(sqrt12(n, w, s), 18) and its scaled value
+  // R_kk = sat(sqrt14(n, w, s), 20) and its scaled value
   always_ff @(posedge clk) begin
     if (misc_op_q == MISC_SQRT) begin
       int unsigned shift;
-      shift = 11 + int'(shift_q);
+      shift = RKK_SHIFT + int'(shift_q);
       rkk_q <= sat_a((WIDE_W'(misc_xy_q) + round_bit(shift)) >>> shift);
     end
     if (misc_op_q == MISC_RKK) begin
@@ -425,37 +392,109 @@ module lsd_qr_step
     end
   end
 
+  // The last step writes its bundle in the cycle the scaled R_kk leaves the multiplier
+  assign rkk_scaled = (misc_op_q == MISC_RKK) ? scale_r(PROD_W'(misc_xy_q)) : rkk_scaled_q;
+
   // Outputs to the next step
   if (REMAIN > 0) begin : g_next
+    logic         [           1:0] lane_slot_q;
+    logic                          upd_en_q;
+    logic         [     COL_W-1:0] upd_col_q;
+    logic         [   BATCH_W-1:0] upd_batch_q;
+    lsd_qr_cplx_t [     LANES-1:0] upd_q;
+    logic                          square_en_q;
+    logic         [     COL_W-1:0] square_col_q;
+    logic         [   BATCH_W-1:0] square_batch_q;
+    logic         [  SQUARE_W-1:0] square_q       [LANES][2];
+    logic         [NORM_ACC_W-1:0] norm_acc_q;
+    logic         [NORM_ACC_W-1:0] norm_acc;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_slot_q    <= '0;
+        upd_en_q       <= 1'b0;
+        upd_col_q      <= '0;
+        upd_batch_q    <= '0;
+        square_en_q    <= 1'b0;
+        square_col_q   <= '0;
+        square_batch_q <= '0;
+      end else begin
+        lane_slot_q    <= lane_slot;
+        upd_en_q       <= lane_op_q == LANE_UPROD;
+        upd_col_q      <= lane_col_q;
+        upd_batch_q    <= lane_batch_q;
+        square_en_q    <= upd_en_q;
+        square_col_q   <= upd_col_q;
+        square_batch_q <= upd_batch_q;
+      end
+    end
+
+    // Updated column entries, a - rnd(R q, 16) folded into one sum per part
+    lsd_qr_cplx_t [LANES-1:0] updated;
+
+    always_comb begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        int unsigned row;
+        lsd_qr_cplx_t a;
+        logic signed [WIDE_W-1:0] sum_re;
+        logic signed [WIDE_W-1:0] sum_im;
+        row = int'(lane_batch_q) * LANES + lane;
+        a   = '0;
+        if ((row < QR_ROWS) && (int'(lane_slot_q) < SLOTS)) a = work_cols_q[lane_slot_q].a[row];
+        sum_re = (WIDE_W'(a.re) <<< R_SHIFT) + ROUND_DOWN - WIDE_W'(prod_q[lane][0]) +
+            WIDE_W'(prod_q[lane][1]);
+        sum_im = (WIDE_W'(a.im) <<< R_SHIFT) + ROUND_DOWN - WIDE_W'(prod_q[lane][2]) -
+            WIDE_W'(prod_q[lane][3]);
+        updated[lane].re = sat_a(sum_re >>> R_SHIFT);
+        updated[lane].im = sat_a(sum_im >>> R_SHIFT);
+      end
+    end
+
     always_ff @(posedge clk) begin
-      // Updated column entries, a - rnd(R q, 14) folded into one sum per part
+      if (lane_op_q == LANE_UPROD) begin
+        upd_q <= updated;
+      end
+    end
+
+    // Squares of the updated entries, straight from their register
+    always_ff @(posedge clk) begin
+      if (upd_en_q) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          square_q[lane][0] <= SQUARE_W'(upd_q[lane].re) * SQUARE_W'(upd_q[lane].re);
+          square_q[lane][1] <= SQUARE_W'(upd_q[lane].im) * SQUARE_W'(upd_q[lane].im);
+        end
+      end
+    end
+
+    // n = floor(sum / 2^12), summed over the lanes and then over the batches of a column
+    always_comb begin
+      norm_acc = (square_batch_q == '0) ? '0 : norm_acc_q;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        norm_acc = norm_acc + NORM_ACC_W'(square_q[lane][0]) + NORM_ACC_W'(square_q[lane][1]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (square_en_q) begin
+        norm_acc_q <= norm_acc;
+      end
+    end
+
+    // Column entries, norms and scaled R as they become ready, the rest of each column at once
+    always_ff @(posedge clk) begin
       if (lane_op_q == LANE_UPROD) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           int unsigned row;
-          int unsigned slot;
-          row  = int'(lane_batch_q) * LANES + lane;
-          slot = source(int'(lane_col_q), work_pick_q);
-          if ((row < QR_ROWS) && (slot < SLOTS) && (int'(lane_col_q) < OUT_SLOTS)) begin
-            lsd_qr_cplx_t a;
-            logic signed [WIDE_W-1:0] sum_re;
-            logic signed [WIDE_W-1:0] sum_im;
-            a = work_cols_q[slot].a[row];
-            sum_re = (WIDE_W'(a.re) <<< 14) + ROUND_DOWN - WIDE_W'(prod_q[lane][0]) +
-                WIDE_W'(prod_q[lane][1]);
-            sum_im = (WIDE_W'(a.im) <<< 14) + ROUND_DOWN - WIDE_W'(prod_q[lane][2]) -
-                WIDE_W'(prod_q[lane][3]);
-            out_cols[lane_col_q].a[row].re <= sat_a(sum_re >>> 14);
-            out_cols[lane_col_q].a[row].im <= sat_a(sum_im >>> 14);
+          row = int'(lane_batch_q) * LANES + lane;
+          if ((row < QR_ROWS) && (int'(lane_col_q) < OUT_SLOTS)) begin
+            out_cols[lane_col_q].a[row] <= updated[lane];
           end
         end
       end
 
-      // n - floor((rr^2 + ri^2) / 2^8) as one sum, clamped at zero
-      if ((misc_op_q == MISC_SQUARE) && (int'(misc_col_q) < OUT_SLOTS)) begin
-        logic signed [WIDE_W-1:0] norm_sum;
-        norm_sum = ($signed(WIDE_W'(work_cols_q[source(int'(misc_col_q), work_pick_q)].norm)) <<<
-                    8) + NORM_ROUND_DOWN - WIDE_W'(misc_xy_q) - WIDE_W'(misc_uv_q);
-        out_cols[misc_col_q].norm <= (norm_sum < 0) ? '0 : NORM_W'(norm_sum >>> 8);
+      if (square_en_q && (square_batch_q == BATCH_W'(BATCHES - 1)) &&
+          (int'(square_col_q) < OUT_SLOTS)) begin
+        out_cols[square_col_q].norm <= NORM_W'(norm_acc >> NORM_SHIFT);
       end
 
       if ((misc_op_q == MISC_SCALE) && (int'(misc_col_q) < OUT_SLOTS)) begin
@@ -463,7 +502,6 @@ module lsd_qr_step
         out_cols[misc_col_q].rcol[K].im <= scale_r(misc_uv_q);
       end
 
-      // Pass the rest of each remaining column through
       if (tok[T_BUNDLE]) begin
         for (int unsigned c = 0; c < OUT_SLOTS; c++) begin
           out_cols[c].active <= work_cols_q[source(c, work_pick_q)].active;
@@ -488,7 +526,7 @@ module lsd_qr_step
       out_bundle <= work_bundle_q;
       if (K < int'(work_bundle_q.nt)) begin
         out_bundle.entry.perm[K] <= work_cols_q[work_pick_q].index;
-        out_bundle.entry.r[K] <= rkk_scaled_q;
+        out_bundle.entry.r[K] <= rkk_scaled;
         for (int i = 0; i < int'(K); i++) begin
           out_bundle.entry.r[4+2*off_index(i, K)] <= work_cols_q[work_pick_q].rcol[i].re;
           out_bundle.entry.r[5+2*off_index(i, K)] <= work_cols_q[work_pick_q].rcol[i].im;

@@ -1,7 +1,8 @@
 // Reciprocal square root shared by the QR stages. One request per cycle, results come back
 // RSQRT_LATENCY cycles later with the request's tag. We normalise n to u in [2^14, 2^16),
 // look up the seed and run two Newton steps, each as a square, a product with u, a product
-// with the error term and a subtraction, one multiply per cycle.
+// with the error term and a subtraction, one multiply per cycle. The first step's subtraction
+// shares a cycle with the second step's square.
 module lsd_rsqrt
   import lsd_pkg::*;
 #(
@@ -137,11 +138,11 @@ module lsd_rsqrt
     logic signed [       PART_W-1:0] err_hi_q;
     logic signed [       PART_W-1:0] err_lo_q;
 
-    logic                            next_valid_q;
-    logic        [        TAG_W-1:0] next_tag_q;
-    logic        [          U_W-1:0] next_u_q;
-    logic        [RSQRT_SHIFT_W-1:0] next_shift_q;
-    logic        [      RSQRT_W-1:0] next_y_q;
+    logic                            result_valid;
+    logic        [        TAG_W-1:0] result_tag;
+    logic        [          U_W-1:0] result_u;
+    logic        [RSQRT_SHIFT_W-1:0] result_shift;
+    logic        [      RSQRT_W-1:0] result_y;
 
     logic signed [        ERR_W-1:0] err;
     logic signed [       ERR_HI_W:0] err_hi;
@@ -166,12 +167,10 @@ module lsd_rsqrt
         square_valid_q <= 1'b0;
         uv_valid_q     <= 1'b0;
         err_valid_q    <= 1'b0;
-        next_valid_q   <= 1'b0;
       end else begin
         square_valid_q <= step_valid[step] && !flush;
         uv_valid_q     <= square_valid_q && !flush;
         err_valid_q    <= uv_valid_q && !flush;
-        next_valid_q   <= err_valid_q && !flush;
       end
     end
 
@@ -209,21 +208,51 @@ module lsd_rsqrt
       end
     end
 
-    // Subtraction
-    always_ff @(posedge clk) begin
-      if (err_valid_q) begin
-        next_tag_q   <= err_tag_q;
-        next_u_q     <= err_u_q;
-        next_shift_q <= err_shift_q;
-        next_y_q     <= next_y;
+    // Subtraction. Every QR step waits for an rsqrt, so we save a cycle here and let the first
+    // step's subtraction feed the next square directly. The last one is registered, because its
+    // result drives the QR multipliers.
+    if (step + 1 < NEWTON_STEPS) begin : g_direct
+      assign result_valid = err_valid_q;
+      assign result_tag   = err_tag_q;
+      assign result_u     = err_u_q;
+      assign result_shift = err_shift_q;
+      assign result_y     = next_y;
+    end else begin : g_registered
+      logic                     next_valid_q;
+      logic [        TAG_W-1:0] next_tag_q;
+      logic [          U_W-1:0] next_u_q;
+      logic [RSQRT_SHIFT_W-1:0] next_shift_q;
+      logic [      RSQRT_W-1:0] next_y_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          next_valid_q <= 1'b0;
+        end else begin
+          next_valid_q <= err_valid_q && !flush;
+        end
       end
+
+      always_ff @(posedge clk) begin
+        if (err_valid_q) begin
+          next_tag_q   <= err_tag_q;
+          next_u_q     <= err_u_q;
+          next_shift_q <= err_shift_q;
+          next_y_q     <= next_y;
+        end
+      end
+
+      assign result_valid = next_valid_q;
+      assign result_tag   = next_tag_q;
+      assign result_u     = next_u_q;
+      assign result_shift = next_shift_q;
+      assign result_y     = next_y_q;
     end
 
-    assign step_valid[step+1] = next_valid_q;
-    assign step_tag[step+1]   = next_tag_q;
-    assign step_u[step+1]     = next_u_q;
-    assign step_shift[step+1] = next_shift_q;
-    assign step_y[step+1]     = next_y_q;
+    assign step_valid[step+1] = result_valid;
+    assign step_tag[step+1]   = result_tag;
+    assign step_u[step+1]     = result_u;
+    assign step_shift[step+1] = result_shift;
+    assign step_y[step+1]     = result_y;
   end
 
   // The last Newton result never exceeds 2^16 - 1 for u in range, but the clamp is part of the

@@ -76,11 +76,11 @@ def rsqrt(n):
     return min(y, 1 << 16), s
 
 
-def sqrt12(n, w, s):
-    return rnd(n * w, 11 + s)
+def sqrt14(n, w, s):
+    return rnd(n * w, 9 + s)
 
 
-def scale14(a, w, s):
+def scale16(a, w, s):
     return rnd(a * w, 5 + s)
 
 
@@ -88,6 +88,10 @@ def scale14(a, w, s):
 
 def _cmul(a, b):
     return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+
+def _norm(col):
+    return sum(re * re + im * im for re, im in col) >> 12
 
 
 OFF_DIAGONAL = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
@@ -100,7 +104,7 @@ def qr_fixed(h, nv, modulation, nt, nr):
 
     # noise terms
     w, s = rsqrt(4 * nv)
-    sigma = sat(sqrt12(4 * nv, w, s), 18)
+    sigma = sat(sqrt14(4 * nv, w, s), 20)
     inv_nv = usat(rnd(w * w, 10 + 2 * s), 16)
     beta = usat(rnd(nv * A2_Q[modulation], 8), 24)
 
@@ -110,10 +114,10 @@ def qr_fixed(h, nv, modulation, nt, nr):
     for j in range(nt):
         col = [(0, 0)] * 8
         for i in range(nr):
-            col[i] = (16 * h[i][j][0], 16 * h[i][j][1])
+            col[i] = (64 * h[i][j][0], 64 * h[i][j][1])
         col[4 + j] = (sigma, 0)
         cols.append(col)
-        norms.append(sum(re * re + im * im for re, im in col) >> 8)
+        norms.append(_norm(col))
 
     # column steps
     remaining = list(range(nt))
@@ -126,18 +130,18 @@ def qr_fixed(h, nv, modulation, nt, nr):
         remaining.remove(p)
         perm.append(p)
         w, s = rsqrt(norms[p])
-        diag.append(sat(sqrt12(norms[p], w, s), 18))
-        q = [(sat(scale14(re, w, s), 16), sat(scale14(im, w, s), 16)) for re, im in cols[p]]
+        diag.append(sat(sqrt14(norms[p], w, s), 20))
+        q = [(sat(scale16(re, w, s), 18), sat(scale16(im, w, s), 18)) for re, im in cols[p]]
         q_cols.append(q)
         for j in remaining:
             a = cols[j]
             r_re = sum(qi[0] * ai[0] + qi[1] * ai[1] for qi, ai in zip(q, a))
             r_im = sum(qi[0] * ai[1] - qi[1] * ai[0] for qi, ai in zip(q, a))
-            r_val = (sat(rnd(r_re, 14), 18), sat(rnd(r_im, 14), 18))
+            r_val = (sat(rnd(r_re, 16), 20), sat(rnd(r_im, 16), 20))
             r_by_column[(k, j)] = r_val
-            cols[j] = [(sat(ai[0] - rnd(prod[0], 14), 18), sat(ai[1] - rnd(prod[1], 14), 18))
+            cols[j] = [(sat(ai[0] - rnd(prod[0], 16), 20), sat(ai[1] - rnd(prod[1], 16), 20))
                        for ai, prod in ((ai, _cmul(r_val, qi)) for ai, qi in zip(a, q))]
-            norms[j] = max(0, norms[j] - ((r_val[0] ** 2 + r_val[1] ** 2) >> 8))
+            norms[j] = _norm(cols[j])
 
     # unscaled R in sorted order
     pos = {p: k for k, p in enumerate(perm)}
@@ -153,8 +157,8 @@ def qr_fixed(h, nv, modulation, nt, nr):
     for k in range(nt):
         for i in range(nr):
             re, im = q_cols[k][i]
-            qh[k][i] = (sat(rnd(re, 2), 14), sat(-rnd(im, 2), 14))
-    scaled = [[(sat(rnd(re * a_q, 17), 16), sat(rnd(im * a_q, 17), 16)) for re, im in row]
+            qh[k][i] = (sat(rnd(re, 4), 14), sat(-rnd(im, 4), 14))
+    scaled = [[(sat(rnd(re * a_q, 19), 16), sat(rnd(im * a_q, 19), 16)) for re, im in row]
               for row in r_unscaled]
     r = [scaled[k][k][0] for k in range(4)]
     for k, c in OFF_DIAGONAL:
