@@ -17,9 +17,10 @@ all: lint test
 
 # Lint each shipped build with Verilator and slang
 lint:
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module lsd_top
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module lsd_top -GNUM_CORES=1 -GSTORE_DEPTH=64
-	$(SLANG) -f $(RTL_F) --top lsd_top -Weverything -Wno-unused -Wno-implicit-conv
+	$(VERILATOR) --lint-only -Wall rtl/lsd_lint.vlt -f $(RTL_F) --top-module lsd_top
+	$(VERILATOR) --lint-only -Wall rtl/lsd_lint.vlt -f $(RTL_F) --top-module lsd_top -GNUM_CORES=1 -GSTORE_DEPTH=64
+	$(SLANG) -f $(RTL_F) -f rtl/lsd_checkers.f --top lsd_top -Werror
+	$(SLANG) -f $(RTL_F) -f rtl/lsd_checkers.f --top lsd_top -GNUM_CORES=1 -GSTORE_DEPTH=64 -Werror
 
 test:
 	@rm -rf $(BUILD)/results

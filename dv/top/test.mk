@@ -14,19 +14,13 @@ TOP_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial uni
 
 .PHONY: top-build top-sim
 
-# The lint target checks the design with every warning. Here its unused-signal and
-# unused-parameter warnings are waived, so that a style finding in rtl/ does not stop the
-# functional run. Every other warning, and every warning in the testbench, stops the build.
-$(TOP_DIR)/rtl_waivers.vlt: dv/top/test.mk
-	@mkdir -p $(@D)
-	printf '`verilator_config\nlint_off -rule UNUSEDSIGNAL -file "rtl/*"\nlint_off -rule UNUSEDPARAM -file "rtl/*"\n' > $@
-
 # The simulator skips regeneration when no source changed, so the build always runs. Tests may
 # run in parallel, so the build and the case generation hold a lock.
-top-build: $(TOP_DIR)/rtl_waivers.vlt
+top-build:
 	@test -f $(RTL_F) || { echo "error: $(RTL_F) is missing, lsd_top cannot be built" >&2; exit 1; }
-	flock $(TOP_DIR)/.lock $(VERILATOR) $(TOP_VFLAGS) $(TOP_DIR)/rtl_waivers.vlt \
-	  -f $(RTL_F) -f dv/tb/lsd_tb.f
+	@mkdir -p $(TOP_DIR)
+	flock $(TOP_DIR)/.lock $(VERILATOR) $(TOP_VFLAGS) rtl/lsd_lint.vlt \
+	  -f $(RTL_F) -f rtl/lsd_checkers.f -f dv/tb/lsd_tb.f
 
 $(BUILD)/cases/%/meta.json: dv/tests/cases/%.json dv/model/gen_case.py dv/model/lsd_model.py
 	rm -rf $(@D).tmp
