@@ -11,4 +11,5 @@ elab:
 	  --ours syn/fakeram7_256x256_ports.v --blackbox fakeram7_256x256 --empty-blackboxes \
 	  -f $(RTL_F)
 	$(GATESYN) lint --top lsd_top --rules chip --no-latches --portable -GNUM_CORES=1 -GSTORE_DEPTH=64 \
+	  --ours syn/fakeram7_256x256_ports.v --blackbox fakeram7_256x256 --empty-blackboxes \
 	  -f $(RTL_F)
