@@ -296,7 +296,7 @@ Partial-sort-bypass
 ~~~~~~~~~~~~~~~~~~~
 
 Let ``T`` be the slot cycle in which the last parent of level ``l`` is issued. In slot cycle
-``T + j`` (``j`` = 1 or 2) the parents issued at ``T + j - 2`` and earlier have merged, so
+``T + j`` (``j`` = 1 or 2) the parents issued at ``T + j - 3`` and earlier have merged, so
 ``m = 3 - j`` groups of ``C_l`` children are still missing. An entry of rank ``r`` (1 is best) in
 the partial list then survives for certain when ``r + m C_l <= S_l``.
 
