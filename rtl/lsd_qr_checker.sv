@@ -168,6 +168,13 @@ module lsd_qr_checker
     end
   end
 
+  // Each step is done with its working set before it copies the next matrix
+  for (genvar k = 0; k < QR_STEPS; k++) begin : g_hold
+    if (!step_hold_ok(k)) begin : g_overlap
+      $error("step %0d reads its working set after the next matrix is copied", k);
+    end
+  end
+
   rsqrt_answer_a :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       rsqrt_req_valid |-> ##RSQRT_LATENCY rsqrt_rsp_valid &&

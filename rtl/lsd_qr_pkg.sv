@@ -21,16 +21,18 @@ package lsd_qr_pkg;
   localparam int unsigned RSQRT_EXP = 8;
   localparam int unsigned STEP_A_FRAC = 16;
 
-  // Offsets of the rsqrt pipeline and the column steps
+  // Offsets of the rsqrt pipeline and the column steps. An offset names the cycle of a multiply.
+  // Its operands are registered in the cycle before, so a value rounded from a product of cycle t
+  // is written in t + 1 and can enter another product in t + OPERAND_REUSE.
   localparam int unsigned RSQRT_LATENCY = 9;
-  localparam int unsigned START_SPAN = RSQRT_LATENCY + 4;
+  localparam int unsigned OPERAND_REUSE = 3;
+  localparam int unsigned START_SPAN = RSQRT_LATENCY + OPERAND_REUSE + 3;
   localparam int unsigned STEP_COPY = RSQRT_LATENCY - 1;
   localparam int unsigned STEP_RSQRT = RSQRT_LATENCY;
-  localparam int unsigned STEP_Q = STEP_RSQRT;
-  localparam int unsigned STEP_RKK = STEP_RSQRT + 2;
-  localparam int unsigned STEP_R = STEP_RSQRT + 2;
+  localparam int unsigned STEP_Q = STEP_RSQRT + 1;
+  localparam int unsigned STEP_RKK = STEP_Q + OPERAND_REUSE;
+  localparam int unsigned STEP_R = STEP_Q + OPERAND_REUSE;
   localparam int unsigned STEP_FINAL = STEP_RKK + 1;
-  localparam int unsigned STEP_TOKENS = 24;
 
   typedef struct packed {
     logic signed [A_W-1:0] im;
@@ -108,13 +110,17 @@ package lsd_qr_pkg;
     int unsigned after_r;
     int unsigned first_r;
     after_r = STEP_R + step_remaining(k) * step_batches(k);
-    first_r = STEP_R + step_batches(k) + 1;
+    first_r = STEP_R + step_batches(k) - 1 + OPERAND_REUSE;
     return (after_r > first_r) ? after_r : first_r;
   endfunction
 
-  // Scaling of column c's R, once every R is back
+  // Scaling of column c's R, from the first update batch on and once that R is back
   function automatic int unsigned step_scale(input int unsigned k, input int unsigned c);
-    return step_update(k) + c;
+    int unsigned in_order;
+    int unsigned r_back;
+    in_order = step_update(k) + c;
+    r_back   = STEP_R + (c + 1) * step_batches(k) - 1 + OPERAND_REUSE;
+    return (in_order > r_back) ? in_order : r_back;
   endfunction
 
   // A product, the updated entry, its square and the norm sum follow each update batch
@@ -150,6 +156,21 @@ package lsd_qr_pkg;
     return step_update(k) + 1 + QR_STEP_CYCLES >= copy;
   endfunction
 
+  // Step k reads its working set up to the operands of its last update batch and its bundle
+  // write, and copies the next matrix over it STEP_COPY cycles after the next start.
+  function automatic logic step_hold_ok(input int unsigned k);
+    int unsigned last_read;
+    int unsigned last_update;
+    last_read = step_bundle(k);
+    if (step_remaining(k) > 0) begin
+      last_update = step_update(k) + step_remaining(k) * step_batches(k) - 2;
+      if (last_update > last_read) last_read = last_update;
+    end
+    return last_read <= STEP_COPY + QR_STEP_CYCLES;
+  endfunction
+
+  // Step 0 has the most columns left, so its span covers every token a step decodes
+  localparam int unsigned STEP_TOKENS = step_span(0);
   localparam int unsigned QR_LATENCY = step_start(QR_STEPS - 1) + STEP_FINAL + 1;
   localparam int unsigned MARKER_LATENCY = QR_LATENCY - QR_STEP_CYCLES + 1;
 

@@ -1,7 +1,8 @@
 // Start stage of the QR unit. It takes the matrix in the acceptance cycle, sends 4 nv to the
 // rsqrt in the same cycle, and meanwhile sums the squared channel entries of each column, one
-// row per cycle. When the rsqrt answers we form sigma, inv_nv and sigma^2, and in the last cycle
-// write the extended columns, their norms and the matrix header for step 0.
+// row per cycle. When the rsqrt answers we form sigma, inv_nv and sigma^2 on one multiplier whose
+// operands are registered a cycle ahead, and in the last cycle write the extended columns, their
+// norms and the matrix header for step 0.
 module lsd_qr_start
   import lsd_pkg::*;
   import lsd_qr_pkg::*;
@@ -16,10 +17,10 @@ module lsd_qr_start
     output lsd_qr_bundle_t                     start_bundle
 );
 
-  localparam int unsigned T_BETA = 1;
+  localparam int unsigned T_BETA = 2;
   localparam int unsigned T_SQUARE = 1;
-  localparam int unsigned T_SIGMA = RSQRT_LATENCY;
-  localparam int unsigned T_SIGMA2 = RSQRT_LATENCY + 2;
+  localparam int unsigned T_SIGMA = RSQRT_LATENCY + 1;
+  localparam int unsigned T_SIGMA2 = T_SIGMA + OPERAND_REUSE;
   localparam int unsigned T_WRITE = START_SPAN - 1;
   localparam int unsigned MUL_U_W = A_W;
   localparam int unsigned SIGMA_SHIFT = NORM_FRAC + RSQRT_FRAC - A_FRAC - RSQRT_EXP;
@@ -102,6 +103,9 @@ module lsd_qr_start
   // Shared multiplier for beta, sigma and sigma^2
   logic [      MUL_U_W-1:0] mul_a;
   logic [      MUL_U_W-1:0] mul_b;
+  logic                     mul_load;
+  logic [      MUL_U_W-1:0] mul_a_q;
+  logic [      MUL_U_W-1:0] mul_b_q;
   logic [    2*MUL_U_W-1:0] mul_q;
   logic [   INV_PROD_W-1:0] inv_prod_q;
   logic [RSQRT_SHIFT_W-1:0] shift_q;
@@ -112,27 +116,39 @@ module lsd_qr_start
   always_comb begin
     mul_a = '0;
     mul_b = '0;
-    if (tok[T_BETA]) begin
+    if (tok[T_BETA-1]) begin
       mul_a = MUL_U_W'(in_q.nv);
       mul_b = MUL_U_W'(step_sq_q16(in_q.modulation));
     end
-    if (tok[T_SIGMA]) begin
+    if (tok[T_SIGMA-1]) begin
       mul_a = MUL_U_W'({in_q.nv, 2'b00});
       mul_b = MUL_U_W'(rsqrt_w);
     end
-    if (tok[T_SIGMA2]) begin
+    if (tok[T_SIGMA2-1]) begin
       mul_a = sigma_q;
       mul_b = sigma_q;
     end
   end
 
+  assign mul_load = tok[T_BETA-1] || tok[T_SIGMA-1] || tok[T_SIGMA2-1];
+
+  always_ff @(posedge clk) begin
+    if (mul_load) begin
+      mul_a_q <= mul_a;
+      mul_b_q <= mul_b;
+    end
+  end
+
+  // The rsqrt answer sits in mul_b_q during the sigma product, so w w is formed from it too
   always_ff @(posedge clk) begin
     if (tok[T_BETA] || tok[T_SIGMA] || tok[T_SIGMA2]) begin
-      mul_q <= mul_a * mul_b;
+      mul_q <= mul_a_q * mul_b_q;
+    end
+    if (tok[T_SIGMA-1]) begin
+      shift_q <= rsqrt_shift;
     end
     if (tok[T_SIGMA]) begin
-      inv_prod_q <= rsqrt_w * rsqrt_w;
-      shift_q    <= rsqrt_shift;
+      inv_prod_q <= RSQRT_W'(mul_b_q) * RSQRT_W'(mul_b_q);
     end
   end
 

@@ -4,8 +4,9 @@
 // When the rsqrt answers, its lanes of four multipliers form q, then the projections r of the
 // remaining columns batch by batch, then the updated columns, whose entries two square
 // multipliers per lane turn into the new norms. Two more multipliers handle R_kk and the scaling
-// by A. Every operation sits at a fixed offset from the start, chosen so that no multiplier is
-// used twice in the same cycle of the 16-cycle frame.
+// by A. Every multiplier takes its operands from registers loaded in the cycle before. Every
+// operation sits at a fixed offset from the start, chosen so that no multiplier is used twice in
+// the same cycle of the 16-cycle frame.
 module lsd_qr_step
   import lsd_pkg::*;
   import lsd_qr_pkg::*;
@@ -40,6 +41,7 @@ module lsd_qr_step
   localparam int unsigned MISC_PROD_W = MISC_X_W + MISC_Y_W;
   localparam int unsigned BATCH_W = 3;
   localparam int unsigned COL_W = 2;
+  localparam int unsigned ROW_W = $clog2(QR_ROWS);
   localparam int unsigned T_BUNDLE = step_bundle(K);
   localparam int unsigned R_SHIFT = Q_FRAC;
   localparam int unsigned Q_SHIFT = A_FRAC + RSQRT_FRAC - Q_FRAC - RSQRT_EXP;
@@ -71,13 +73,23 @@ module lsd_qr_step
     end
   end
 
+  // Slot and column indices clamped to their arrays. The schedule keeps them in range, and the
+  // clamp lets synthesis see that too.
+  function automatic logic [1:0] slot_index(input logic [1:0] slot);
+    return (int'(slot) < SLOTS) ? slot : 2'(SLOTS - 1);
+  endfunction
+
+  function automatic logic [COL_W-1:0] rval_index(input logic [COL_W-1:0] col);
+    return (int'(col) < R_SLOTS) ? col : COL_W'(R_SLOTS - 1);
+  endfunction
+
   assign rsqrt_req_valid = tok[0];
-  assign rsqrt_req_norm  = in_cols[pick].norm;
+  assign rsqrt_req_norm  = in_cols[slot_index(pick)].norm;
 
   always_ff @(posedge clk) begin
     if (tok[0]) begin
       pick_q      <= pick;
-      pick_norm_q <= in_cols[pick].norm;
+      pick_norm_q <= in_cols[slot_index(pick)].norm;
     end
   end
 
@@ -95,6 +107,13 @@ module lsd_qr_step
       work_norm_q   <= pick_norm_q;
     end
   end
+
+  // The step takes the index, entries and earlier R of the picked column, not its flag or norm
+  /* verilator lint_off UNUSEDSIGNAL */
+  lsd_qr_col_t picked_col;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign picked_col = work_cols_q[slot_index(work_pick_q)];
 
   // Input slot of remaining column c
   function automatic int unsigned source(input int unsigned c, input logic [1:0] picked);
@@ -115,8 +134,8 @@ module lsd_qr_step
 
   assign w_now = tok[STEP_RSQRT] ? rsqrt_w : w_q;
 
-  // Lane and misc schedule. We decode each operation a cycle ahead from the previous token, so
-  // the operand multiplexers in front of the multipliers are steered straight from flops.
+  // Lane and misc schedule. We decode each operation a cycle ahead from the previous token and
+  // register its operands in that cycle.
   lsd_qr_lane_op_e               lane_op_next;
   logic            [  COL_W-1:0] lane_col_next;
   logic            [        1:0] lane_slot_next;
@@ -152,7 +171,7 @@ module lsd_qr_step
         lane_batch_next = BATCH_W'((t - STEP_U) % BATCHES);
         lane_claims     = lane_claims + 1'b1;
       end
-      if (tok[t-1] && (t == STEP_RSQRT)) begin
+      if (tok[t-1] && (t == STEP_Q)) begin
         misc_op_next = MISC_SQRT;
         misc_claims  = misc_claims + 1'b1;
       end
@@ -171,10 +190,9 @@ module lsd_qr_step
     lane_slot_next = 2'(source(int'(lane_col_next), work_pick_q));
   end
 
-  // Operations of this cycle and the next
+  // Operations in the multiply cycle and the one after
   lsd_qr_lane_op_e               lane_op;
   logic            [  COL_W-1:0] lane_col;
-  logic            [        1:0] lane_slot;
   logic            [BATCH_W-1:0] lane_batch;
   lsd_qr_misc_op_e               misc_op;
   logic            [  COL_W-1:0] misc_col;
@@ -191,7 +209,6 @@ module lsd_qr_step
     if (!rst_n) begin
       lane_op      <= LANE_IDLE;
       lane_col     <= '0;
-      lane_slot    <= '0;
       lane_batch   <= '0;
       misc_op      <= MISC_IDLE;
       misc_col     <= '0;
@@ -203,7 +220,6 @@ module lsd_qr_step
     end else begin
       lane_op      <= lane_op_next;
       lane_col     <= lane_col_next;
-      lane_slot    <= lane_slot_next;
       lane_batch   <= lane_batch_next;
       misc_op      <= misc_op_next;
       misc_col     <= misc_col_next;
@@ -218,8 +234,10 @@ module lsd_qr_step
   // Lane operands
   lsd_qr_q_t    [QR_ROWS-1:0] q_q;
   lsd_qr_cplx_t [R_SLOTS-1:0] rval_q;
-  logic signed  [    A_W-1:0] lane_x [LANES][4];
-  logic signed  [    Q_W-1:0] lane_y [LANES][4];
+  logic signed  [    A_W-1:0] lane_x  [LANES][4];
+  logic signed  [    Q_W-1:0] lane_y  [LANES][4];
+  logic signed  [    A_W-1:0] lane_x_q[LANES][4];
+  logic signed  [    Q_W-1:0] lane_y_q[LANES][4];
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -235,36 +253,43 @@ module lsd_qr_step
       a1 = '0;
       q = '0;
       r = '0;
-      case (lane_op)
+      case (lane_op_next)
         LANE_QPROD: begin
-          row = 2 * (int'(lane_batch) * LANES + lane);
+          row = 2 * (int'(lane_batch_next) * LANES + lane);
           if (row < Q_ROWS) begin
-            a0 = work_cols_q[work_pick_q].a[row];
-            a1 = work_cols_q[work_pick_q].a[row+1];
+            a0 = picked_col.a[ROW_W'(row)];
+            a1 = picked_col.a[ROW_W'(row+1)];
             lane_x[lane] = '{a0.re, a0.im, a1.re, a1.im};
             lane_y[lane] = '{default: $signed({1'b0, w_now})};
           end
         end
         LANE_RPROD: begin
-          row = int'(lane_batch) * LANES + lane;
-          if ((row < QR_ROWS) && (int'(lane_slot) < SLOTS)) begin
-            a0 = work_cols_q[lane_slot].a[row];
-            q = q_q[row];
+          row = int'(lane_batch_next) * LANES + lane;
+          if (row < QR_ROWS) begin
+            a0 = work_cols_q[slot_index(lane_slot_next)].a[ROW_W'(row)];
+            q = q_q[ROW_W'(row)];
             lane_x[lane] = '{a0.re, a0.im, a0.im, a0.re};
             lane_y[lane] = '{q.re, q.im, q.re, q.im};
           end
         end
         LANE_UPROD: begin
-          row = int'(lane_batch) * LANES + lane;
-          if ((row < QR_ROWS) && (int'(lane_col) < R_SLOTS)) begin
-            r = rval_q[lane_col];
-            q = q_q[row];
+          row = int'(lane_batch_next) * LANES + lane;
+          if (row < QR_ROWS) begin
+            r = rval_q[rval_index(lane_col_next)];
+            q = q_q[ROW_W'(row)];
             lane_x[lane] = '{r.re, r.im, r.re, r.im};
             lane_y[lane] = '{q.re, q.im, q.im, q.re};
           end
         end
         default: ;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_op_next != LANE_IDLE) begin
+      lane_x_q <= lane_x;
+      lane_y_q <= lane_y;
     end
   end
 
@@ -278,7 +303,7 @@ module lsd_qr_step
     if (lane_op != LANE_IDLE) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned m = 0; m < 4; m++) begin
-          prod_q[lane][m] <= PROD_W'(lane_x[lane][m]) * PROD_W'(lane_y[lane][m]);
+          prod_q[lane][m] <= PROD_W'(lane_x_q[lane][m]) * PROD_W'(lane_y_q[lane][m]);
         end
       end
     end
@@ -296,10 +321,10 @@ module lsd_qr_step
           for (int unsigned m = 0; m < 4; m++) begin
             logic signed [WIDE_W-1:0] rounded;
             rounded = (WIDE_W'(prod_q[lane][m]) + round_bit(shift)) >>> shift;
-            if (m == 0) q_q[row].re <= sat_q(rounded);
-            if (m == 1) q_q[row].im <= sat_q(rounded);
-            if (m == 2) q_q[row+1].re <= sat_q(rounded);
-            if (m == 3) q_q[row+1].im <= sat_q(rounded);
+            if (m == 0) q_q[ROW_W'(row)].re <= sat_q(rounded);
+            if (m == 1) q_q[ROW_W'(row)].im <= sat_q(rounded);
+            if (m == 2) q_q[ROW_W'(row+1)].re <= sat_q(rounded);
+            if (m == 3) q_q[ROW_W'(row+1)].im <= sat_q(rounded);
           end
         end
       end
@@ -326,8 +351,8 @@ module lsd_qr_step
       acc_re_q <= acc_re;
       acc_im_q <= acc_im;
       if (lane_batch_q == BATCH_W'(BATCHES - 1)) begin
-        rval_q[lane_col_q].re <= sat_a(WIDE_W'(acc_re >>> R_SHIFT));
-        rval_q[lane_col_q].im <= sat_a(WIDE_W'(acc_im >>> R_SHIFT));
+        rval_q[rval_index(lane_col_q)].re <= sat_a(WIDE_W'(acc_re >>> R_SHIFT));
+        rval_q[rval_index(lane_col_q)].im <= sat_a(WIDE_W'(acc_im >>> R_SHIFT));
       end
     end
   end
@@ -340,6 +365,10 @@ module lsd_qr_step
   logic signed [   MISC_Y_W-1:0] misc_y;
   logic signed [        A_W-1:0] misc_u;
   logic signed [    SCALE_W-1:0] misc_v;
+  logic signed [   MISC_X_W-1:0] misc_x_q;
+  logic signed [   MISC_Y_W-1:0] misc_y_q;
+  logic signed [        A_W-1:0] misc_u_q;
+  logic signed [    SCALE_W-1:0] misc_v_q;
   logic signed [MISC_PROD_W-1:0] misc_xy_q;
   // The last step has no scaled entries of remaining columns for this product
   /* verilator lint_off UNUSEDSIGNAL */
@@ -354,7 +383,7 @@ module lsd_qr_step
     misc_y = '0;
     misc_u = '0;
     misc_v = '0;
-    unique case (misc_op)
+    unique case (misc_op_next)
       MISC_SQRT: begin
         misc_x = MISC_X_W'(work_norm_q);
         misc_y = MISC_Y_W'(w_now);
@@ -364,9 +393,9 @@ module lsd_qr_step
         misc_y = MISC_Y_W'(step_a);
       end
       MISC_SCALE: begin
-        misc_x = MISC_X_W'(rval_q[misc_col].re);
+        misc_x = MISC_X_W'(rval_q[rval_index(misc_col_next)].re);
         misc_y = MISC_Y_W'(step_a);
-        misc_u = rval_q[misc_col].im;
+        misc_u = rval_q[rval_index(misc_col_next)].im;
         misc_v = step_a;
       end
       default: ;
@@ -374,9 +403,18 @@ module lsd_qr_step
   end
 
   always_ff @(posedge clk) begin
+    if (misc_op_next != MISC_IDLE) begin
+      misc_x_q <= misc_x;
+      misc_y_q <= misc_y;
+      misc_u_q <= misc_u;
+      misc_v_q <= misc_v;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (misc_op != MISC_IDLE) begin
-      misc_xy_q <= MISC_PROD_W'(misc_x) * MISC_PROD_W'(misc_y);
-      misc_uv_q <= PROD_W'(misc_u) * PROD_W'(misc_v);
+      misc_xy_q <= MISC_PROD_W'(misc_x_q) * MISC_PROD_W'(misc_y_q);
+      misc_uv_q <= PROD_W'(misc_u_q) * PROD_W'(misc_v_q);
     end
   end
 
@@ -397,7 +435,9 @@ module lsd_qr_step
 
   // Outputs to the next step
   if (REMAIN > 0) begin : g_next
-    logic         [           1:0] lane_slot_q;
+    lsd_qr_cplx_t [     LANES-1:0] col_a_next;
+    lsd_qr_cplx_t [     LANES-1:0] col_a;
+    lsd_qr_cplx_t [     LANES-1:0] col_a_q;
     logic                          upd_en_q;
     logic         [     COL_W-1:0] upd_col_q;
     logic         [   BATCH_W-1:0] upd_batch_q;
@@ -411,7 +451,6 @@ module lsd_qr_step
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        lane_slot_q    <= '0;
         upd_en_q       <= 1'b0;
         upd_col_q      <= '0;
         upd_batch_q    <= '0;
@@ -419,7 +458,6 @@ module lsd_qr_step
         square_col_q   <= '0;
         square_batch_q <= '0;
       end else begin
-        lane_slot_q    <= lane_slot;
         upd_en_q       <= lane_op_q == LANE_UPROD;
         upd_col_q      <= lane_col_q;
         upd_batch_q    <= lane_batch_q;
@@ -429,22 +467,39 @@ module lsd_qr_step
       end
     end
 
+    // Entries to update, read with the operands and carried to the sum. Reading them here keeps
+    // the last read of the working set ahead of the copy of the next matrix.
+    always_comb begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        int unsigned row;
+        row = int'(lane_batch_next) * LANES + lane;
+        col_a_next[lane] = '0;
+        if (row < QR_ROWS) begin
+          col_a_next[lane] = work_cols_q[slot_index(lane_slot_next)].a[ROW_W'(row)];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lane_op_next == LANE_UPROD) begin
+        col_a <= col_a_next;
+      end
+      if (lane_op == LANE_UPROD) begin
+        col_a_q <= col_a;
+      end
+    end
+
     // Updated column entries, a - rnd(R q, 16) folded into one sum per part
     lsd_qr_cplx_t [LANES-1:0] updated;
 
     always_comb begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        int unsigned row;
-        lsd_qr_cplx_t a;
         logic signed [WIDE_W-1:0] sum_re;
         logic signed [WIDE_W-1:0] sum_im;
-        row = int'(lane_batch_q) * LANES + lane;
-        a   = '0;
-        if ((row < QR_ROWS) && (int'(lane_slot_q) < SLOTS)) a = work_cols_q[lane_slot_q].a[row];
-        sum_re = (WIDE_W'(a.re) <<< R_SHIFT) + ROUND_DOWN - WIDE_W'(prod_q[lane][0]) +
-            WIDE_W'(prod_q[lane][1]);
-        sum_im = (WIDE_W'(a.im) <<< R_SHIFT) + ROUND_DOWN - WIDE_W'(prod_q[lane][2]) -
-            WIDE_W'(prod_q[lane][3]);
+        sum_re = (WIDE_W'(col_a_q[lane].re) <<< R_SHIFT) + ROUND_DOWN -
+            WIDE_W'(prod_q[lane][0]) + WIDE_W'(prod_q[lane][1]);
+        sum_im = (WIDE_W'(col_a_q[lane].im) <<< R_SHIFT) + ROUND_DOWN -
+            WIDE_W'(prod_q[lane][2]) - WIDE_W'(prod_q[lane][3]);
         updated[lane].re = sat_a(sum_re >>> R_SHIFT);
         updated[lane].im = sat_a(sum_im >>> R_SHIFT);
       end
@@ -525,11 +580,11 @@ module lsd_qr_step
     if (tok[T_BUNDLE]) begin
       out_bundle <= work_bundle_q;
       if (K < int'(work_bundle_q.nt)) begin
-        out_bundle.entry.perm[K] <= work_cols_q[work_pick_q].index;
+        out_bundle.entry.perm[K] <= picked_col.index;
         out_bundle.entry.r[K] <= rkk_scaled;
         for (int i = 0; i < int'(K); i++) begin
-          out_bundle.entry.r[4+2*off_index(i, K)] <= work_cols_q[work_pick_q].rcol[i].re;
-          out_bundle.entry.r[5+2*off_index(i, K)] <= work_cols_q[work_pick_q].rcol[i].im;
+          out_bundle.entry.r[4+2*off_index(i, K)] <= picked_col.rcol[i].re;
+          out_bundle.entry.r[5+2*off_index(i, K)] <= picked_col.rcol[i].im;
         end
         for (int unsigned i = 0; i < MAX_NR; i++) begin
           if (i < int'(work_bundle_q.nr)) begin
