@@ -13,10 +13,12 @@ MERGE_ROOT_SRC := rtl/lsd_pkg.sv rtl/lsd_child_order.sv rtl/lsd_root.sv rtl/lsd_
   dv/merge/lsd_root_tb.sv
 
 $(MERGE_BUILD)/unit/tb: $(MERGE_UNIT_SRC) dv/merge/lsd_merge.vlt
+	mkdir -p $(MERGE_BUILD)
 	$(VERILATOR) $(MERGE_VFLAGS) -Mdir $(MERGE_BUILD)/unit -o tb $(MERGE_UNIT_SRC) \
 	  --top-module lsd_merge_tb
 
 $(MERGE_BUILD)/root/tb: $(MERGE_ROOT_SRC) dv/merge/lsd_merge.vlt
+	mkdir -p $(MERGE_BUILD)
 	$(VERILATOR) $(MERGE_VFLAGS) -Mdir $(MERGE_BUILD)/root -o tb $(MERGE_ROOT_SRC) \
 	  --top-module lsd_root_tb
 

@@ -13,6 +13,7 @@ VECPATH_ROTATE_SRC := rtl/lsd_pkg.sv rtl/lsd_rotate.sv rtl/lsd_rotate_checker.sv
   dv/vecpath/tb_rotate.sv
 
 $(VECPATH_BUILD)/rotate/tb: $(VECPATH_ROTATE_SRC) $(VECPATH_LINT)
+	mkdir -p $(VECPATH_BUILD)
 	$(VERILATOR) $(VECPATH_VFLAGS) -Mdir $(VECPATH_BUILD)/rotate -o tb $(VECPATH_LINT) \
 	  $(VECPATH_ROTATE_SRC) --top-module tb_rotate
 
@@ -31,16 +32,19 @@ VECPATH_STORE_SRC := rtl/lsd_pkg.sv rtl/lsd_ram_sp.sv rtl/lsd_ram_sp_checker.sv 
   rtl/lsd_chan_store.sv rtl/lsd_chan_store_checker.sv dv/vecpath/tb_store.sv
 
 $(VECPATH_BUILD)/store/tb: $(VECPATH_STORE_SRC) $(VECPATH_LINT)
+	mkdir -p $(VECPATH_BUILD)
 	$(VERILATOR) $(VECPATH_VFLAGS) -Mdir $(VECPATH_BUILD)/store -o tb $(VECPATH_LINT) \
 	  $(VECPATH_STORE_SRC) --top-module tb_store -GSTORE_DEPTH=64
 
 $(VECPATH_BUILD)/store_macro/tb: $(VECPATH_STORE_SRC) dv/vecpath/fakeram7_256x256.sv \
   dv/vecpath/synthesis.vlt $(VECPATH_LINT)
+	mkdir -p $(VECPATH_BUILD)
 	$(VERILATOR) $(VECPATH_VFLAGS) -DSYNTHESIS -Mdir $(VECPATH_BUILD)/store_macro -o tb \
 	  $(VECPATH_LINT) dv/vecpath/synthesis.vlt $(VECPATH_STORE_SRC) \
 	  dv/vecpath/fakeram7_256x256.sv --top-module tb_store -GSTORE_DEPTH=1024 -GNUM_CYCLES=20000
 
 $(VECPATH_BUILD)/store_flops/tb: $(VECPATH_STORE_SRC) dv/vecpath/synthesis.vlt $(VECPATH_LINT)
+	mkdir -p $(VECPATH_BUILD)
 	$(VERILATOR) $(VECPATH_VFLAGS) -DSYNTHESIS -Mdir $(VECPATH_BUILD)/store_flops -o tb \
 	  $(VECPATH_LINT) dv/vecpath/synthesis.vlt $(VECPATH_STORE_SRC) \
 	  --top-module tb_store -GSTORE_DEPTH=4
@@ -69,6 +73,7 @@ VECPATH_OUTBUF_SRC := rtl/lsd_pkg.sv rtl/lsd_outbuf.sv rtl/lsd_outbuf_checker.sv
   dv/vecpath/tb_outbuf.sv
 
 $(VECPATH_BUILD)/outbuf/tb: $(VECPATH_OUTBUF_SRC) $(VECPATH_LINT)
+	mkdir -p $(VECPATH_BUILD)
 	$(VERILATOR) $(VECPATH_VFLAGS) -Mdir $(VECPATH_BUILD)/outbuf -o tb $(VECPATH_LINT) \
 	  $(VECPATH_OUTBUF_SRC) --top-module tb_outbuf
 
@@ -89,10 +94,12 @@ VECPATH_DISPATCH_SRC := rtl/lsd_pkg.sv rtl/lsd_ram_sp.sv rtl/lsd_ram_sp_checker.
   dv/vecpath/tb_dispatch.sv
 
 $(VECPATH_BUILD)/dispatch8/tb: $(VECPATH_DISPATCH_SRC) $(VECPATH_LINT)
+	mkdir -p $(VECPATH_BUILD)
 	$(VERILATOR) $(VECPATH_VFLAGS) -Mdir $(VECPATH_BUILD)/dispatch8 -o tb $(VECPATH_LINT) \
 	  $(VECPATH_DISPATCH_SRC) --top-module tb_dispatch -GNUM_CORES=8
 
 $(VECPATH_BUILD)/dispatch1/tb: $(VECPATH_DISPATCH_SRC) $(VECPATH_LINT)
+	mkdir -p $(VECPATH_BUILD)
 	$(VERILATOR) $(VECPATH_VFLAGS) -Mdir $(VECPATH_BUILD)/dispatch1 -o tb $(VECPATH_LINT) \
 	  $(VECPATH_DISPATCH_SRC) --top-module tb_dispatch -GNUM_CORES=1
 
