@@ -32,3 +32,4 @@ timing-table:
 
 clean:
 	rm -rf $(BUILD)
+include dv/accuracy/accuracy.mk

@@ -261,9 +261,14 @@ Gray labels
 
 Max-log LLR
   For each lane, ``M0`` and ``M1`` are the smallest ``m`` over the candidates whose bit is 0 and
-  1. With both present, ``LLR = clamp(rnd((M1 - M0) * inv_nv, 24 + llr_shift), -127, 127)``.
+  1. With both present, ``L = clamp(rnd((M1 - M0) * inv_nv, 24 + llr_shift), -127, 127)``. The
+  LLR is ``L``, except that a zero ``L`` becomes +1 when ``M1 > M0`` and -1 when ``M1 < M0``.
   Where no candidate has bit 1, ``LLR = +llr_clip``, and where none has bit 0,
   ``LLR = -llr_clip``. A positive LLR favours bit 0.
+
+  We keep the sign of a small difference because the hard decision downstream is the sign of the
+  LLR. Rounding it to zero lost the decision on about 0.6% of 2x2 16-QAM vectors at 20 dB. Only
+  an exact tie (``M1 = M0``) gives zero.
 
 After the bias is removed the list is no longer sorted, so the LLR unit searches the minimum on
 each side instead of taking the first differing candidate.
