@@ -379,8 +379,13 @@ def llrs(final_list, entry, nt, modulation, llr_shift, llr_clip):
             elif best[0] is None:
                 out[lane] = -llr_clip
             else:
-                value = rnd((best[1] - best[0]) * inv_nv, 24 + llr_shift)
-                out[lane] = max(-127, min(127, value))
+                difference = best[1] - best[0]
+                value = max(-127, min(127, rnd(difference * inv_nv, 24 + llr_shift)))
+
+                # keep the sign of a difference that rounds to zero, for the hard decision
+                if value == 0 and difference != 0:
+                    value = 1 if difference > 0 else -1
+                out[lane] = value
     return out
 
 

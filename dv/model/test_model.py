@@ -224,8 +224,36 @@ def brute_llrs(final_list, entry, nt, modulation, llr_shift, llr_clip):
         else:
             shift = 24 + llr_shift
             value = ((min(one) - min(zero)) * entry["inv_nv"] + 2 ** (shift - 1)) // 2 ** shift
-            out[lane] = min(127, max(-127, value))
+            value = min(127, max(-127, value))
+            if value == 0:
+                value = (min(one) > min(zero)) - (min(one) < min(zero))
+            out[lane] = value
     return out
+
+
+def check_llr_rounding(failures):
+    """Directed 1x1 QPSK lists around the rounding step, returns the number of lanes checked."""
+    # With inv_nv = 2^15 and llr_shift = 0, differences from -256 to 255 round to zero.
+    # The inv_nv = 0 rows round every difference to zero, so only the metrics give the sign.
+    cases = (
+        (1 << 15, (1000, 1255, 1256, 5000), [1, 1]),
+        (1 << 15, (1256, 1000, 1257, 5000), [-1, 1]),
+        (1 << 15, (1257, 5000, 1000, 1000), [0, -1]),
+        (0, (1257, 5000, 1000, 1000), [0, -1]),
+        (0, (1000, 1255, 1256, 5000), [1, 1]),
+    )
+    lanes = 0
+    for inv_nv, peds, expected in cases:
+        entry = {"perm": [0, 1, 2, 3], "beta": 0, "inv_nv": inv_nv}
+        final = [(ped, (index >> 1) << 28 | (index & 1) << 24, 0)
+                 for index, ped in enumerate(peds)]
+        for name, function in (("model", model.llrs), ("brute force", brute_llrs)):
+            got = function(final, entry, 1, 0, 0, 127)
+            if got != expected + [0] * 30:
+                failures.append(f"{name} LLRs {got[:2]} for metrics {peds} and inv_nv {inv_nv}, "
+                                f"expected {expected}")
+        lanes += len(expected)
+    return lanes
 
 
 def search_cases(rng):
@@ -244,6 +272,7 @@ def check_search_and_llrs(report):
     failures = []
     count = 0
     clipped = 0
+    small = 0
     for cfg, entry, y in search_cases(rng):
         nt, modulation, k = cfg["nt"], cfg["modulation"], cfg["k"]
         z_real = model.rotate(entry, y, nt, cfg["nr"])
@@ -264,10 +293,15 @@ def check_search_and_llrs(report):
         if detected != llr or error:
             failures.append(f"{cfg}: detect_vector differs from the step-by-step result")
         clipped += sum(abs(v) == cfg["llr_clip"] for v in llr)
+        small += sum(abs(v) == 1 for v in llr)
         count += 1
     if model.detect_vector(None, False, [(0, 0)], {}) != ([0] * 32, 1):
         failures.append("unloaded vector is not all zero with the error flag")
-    report.append(f"search and LLRs: {count} vectors match brute force, {clipped} lanes at the clip")
+    report.append(f"search and LLRs: {count} vectors match brute force, {clipped} lanes at the "
+                  f"clip, {small} lanes at +-1")
+
+    directed = check_llr_rounding(failures)
+    report.append(f"LLR rounding: {directed} directed lanes near zero, ties and both signs, match")
     return failures[:10]
 
 
