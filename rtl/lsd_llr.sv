@@ -259,12 +259,27 @@ module lsd_llr
     end
   end
 
+  // Sign of the difference
+  // The scaled difference can round to zero while the metrics differ. We keep the side that won
+  // here, next to the multiply, so the last stage only has to test for zero and pick +1 or -1.
+  logic [LANES_PER_STREAM-1:0] zero_ahead_s6;
+  logic [LANES_PER_STREAM-1:0] one_ahead_s6;
+
+  always_comb begin
+    for (int unsigned q = 0; q < LANES_PER_STREAM; q++) begin
+      one_ahead_s6[q]  = diff_s6[q][DIFF_W-1];
+      zero_ahead_s6[q] = !diff_s6[q][DIFF_W-1] && |diff_s6[q];
+    end
+  end
+
   // Stage 7
   logic valid_s7;
   stream_info_t info_s7;
   logic [LANES_PER_STREAM-1:0][LOW_PRODUCT_W-1:0] low_product_s7;
   logic [LANES_PER_STREAM-1:0][HIGH_PRODUCT_W-1:0] high_product_s7;
   logic [LANES_PER_STREAM-1:0][SIDES-1:0] found_s7;
+  logic [LANES_PER_STREAM-1:0] zero_ahead_s7;
+  logic [LANES_PER_STREAM-1:0] one_ahead_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,6 +297,8 @@ module lsd_llr
       low_product_s7  <= low_product_s6;
       high_product_s7 <= high_product_s6;
       found_s7        <= found_s6;
+      zero_ahead_s7   <= zero_ahead_s6;
+      one_ahead_s7    <= one_ahead_s6;
     end
   end
 
@@ -299,6 +316,8 @@ module lsd_llr
   stream_info_t info_s8;
   logic [LANES_PER_STREAM-1:0][PRODUCT_W-1:0] product_s8;
   logic [LANES_PER_STREAM-1:0][SIDES-1:0] found_s8;
+  logic [LANES_PER_STREAM-1:0] zero_ahead_s8;
+  logic [LANES_PER_STREAM-1:0] one_ahead_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,9 +331,11 @@ module lsd_llr
 
   always_ff @(posedge clk) begin
     if (advance && valid_s7) begin
-      info_s8    <= info_s7;
-      product_s8 <= product_s7;
-      found_s8   <= found_s7;
+      info_s8       <= info_s7;
+      product_s8    <= product_s7;
+      found_s8      <= found_s7;
+      zero_ahead_s8 <= zero_ahead_s7;
+      one_ahead_s8  <= one_ahead_s7;
     end
   end
 
@@ -344,8 +365,14 @@ module lsd_llr
         value = LLR_W'(LLR_MAX);
       end else if (rounded < -(HALF_W + 1)'(LLR_MAX)) begin
         value = LLR_W'(-LLR_MAX);
-      end else begin
+      end else if (rounded != '0) begin
         value = LLR_W'(rounded);
+      end else if (zero_ahead_s8[q]) begin
+        value = LLR_W'(1);
+      end else if (one_ahead_s8[q]) begin
+        value = -LLR_W'(1);
+      end else begin
+        value = '0;
       end
 
       if (info_s8.error || !info_s8.lane_used[q]) begin

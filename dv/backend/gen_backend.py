@@ -102,7 +102,34 @@ def make_rounding_vector(rng, vector):
     x = lsd_model.label_index(first, level)
     position = lsd_model.label_shift(level)
     other = first ^ (x << position) ^ (((x + 1) % m) << position)
-    vector.update(beta=0, inv_nv=1 << j, error=0, count=2, rounding=True)
+    vector.update(beta=0, inv_nv=1 << j, error=0, count=2, shared=False, rounding=True)
+    vector["final"] = sorted([(base, first, 0), (base + diff, other, 0)])
+    vector["junk"] = [(rng.randrange(1 << 38), rng.randrange(1 << 32)) for _ in range(MAX_K - 2)]
+    return vector
+
+
+def make_small_difference_vector(rng, vector):
+    """Two candidates whose scaled difference rounds to zero, or whose metrics are equal.
+
+    With beta = 0 the metrics are the PEDs, and rnd(D * inv_nv, 24 + shift) is zero for
+    -2^(23 + shift) <= D * inv_nv < 2^(23 + shift). The lanes where the labels differ then see
+    +D or -D, depending on which candidate holds the 1.
+    """
+    nt = vector["nt"]
+    m = lsd_model.points(vector["modulation"])
+    shift = vector["llr_shift"]
+    inv_nv = rng.choice((1, rng.randrange(1, INV_NV_MAX + 1), INV_NV_MAX))
+    limit = min((1 << (23 + shift)) // inv_nv, PED_LIMIT - 1)
+    diff = 0 if rng.random() < 0.3 else rng.choice((1, limit, rng.randint(1, limit)))
+    base = rng.randrange(PED_LIMIT - diff)
+    labels = set()
+    while len(labels) < 2:
+        label = 0
+        for level in range(1, 2 * nt + 1):
+            label |= rng.randrange(m) << lsd_model.label_shift(level)
+        labels.add(label)
+    first, other = rng.sample(sorted(labels), 2)
+    vector.update(beta=0, inv_nv=inv_nv, error=0, count=2, shared=False, rounding=False)
     vector["final"] = sorted([(base, first, 0), (base + diff, other, 0)])
     vector["junk"] = [(rng.randrange(1 << 38), rng.randrange(1 << 32)) for _ in range(MAX_K - 2)]
     return vector
@@ -147,6 +174,37 @@ def expected(vector):
                           vector["llr_shift"], vector["llr_clip"])
 
 
+def lane_differences(vector):
+    """M1 - M0 by lane number, for the lanes that have candidates with both bit values."""
+    m = lsd_model.points(vector["modulation"])
+    width = lsd_model.bits_per_dim(vector["modulation"])
+    best = {}
+    for ped, label, _ in vector["final"]:
+        index = lsd_model.candidate_points(label, vector["nt"])
+        metric = ped - vector["beta"] * sum(lsd_model.symbol(x, m) ** 2 for x in index)
+        for u, x in enumerate(index):
+            gray = x ^ (x >> 1)
+            for q in range(width):
+                lane = 8 * vector["perm"][u // 2] + q + (width if u % 2 else 0)
+                bit = (gray >> (width - 1 - q)) & 1
+                if (lane, bit) not in best or metric < best[(lane, bit)]:
+                    best[(lane, bit)] = metric
+    lanes = {lane for lane, _ in best}
+    return {lane: best[(lane, 1)] - best[(lane, 0)] for lane in lanes
+            if (lane, 0) in best and (lane, 1) in best}
+
+
+def small_differences(vector):
+    """Kinds of lane whose LLR comes from a difference that rounds to zero."""
+    kinds = set()
+    if vector["error"]:
+        return kinds
+    for diff in lane_differences(vector).values():
+        if lsd_model.rnd(diff * vector["inv_nv"], 24 + vector["llr_shift"]) == 0:
+            kinds.add(("round_zero", (diff > 0) - (diff < 0)))
+    return kinds
+
+
 def check_coverage(vectors):
     """Fails the run when the random draw missed a case that the test is meant to hold."""
     seen = set()
@@ -161,12 +219,14 @@ def check_coverage(vectors):
         for flag in ("error", "last", "shared", "rounding"):
             if vector[flag]:
                 seen.add((flag,))
+        seen |= small_differences(vector)
     wanted = {("config", nt, modulation) for nt in range(1, 5) for modulation in range(4)}
     wanted |= {("count", count) for count in range(1, MAX_K + 1)}
     wanted |= {("llr_shift", shift) for shift in range(16)}
     wanted |= {("inv_nv", 0), ("inv_nv", INV_NV_MAX), ("beta", 0), ("beta", BETA_MAX),
                ("llr_clip", 0), ("llr_clip", 127)}
     wanted |= {("error",), ("last",), ("shared",), ("rounding",)}
+    wanted |= {("round_zero", sign) for sign in (-1, 0, 1)}
     missing = sorted(wanted - seen, key=str)
     if missing:
         raise SystemExit(f"stimulus misses {missing}")
@@ -186,8 +246,11 @@ def main():
     vectors = []
     for _ in range(args.count):
         vector = make_vector(rng, args.gaps)
-        if rng.random() < 0.1:
+        choice = rng.random()
+        if choice < 0.1:
             vector = make_rounding_vector(rng, vector)
+        elif choice < 0.15:
+            vector = make_small_difference_vector(rng, vector)
         vectors.append(vector)
     check_coverage(vectors)
 
