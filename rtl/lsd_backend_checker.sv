@@ -11,6 +11,8 @@ module lsd_backend_checker
     input logic                                                    flush,
     input logic                                                    be_valid,
     input logic [                 2:0]                             be_nt,
+    input logic [      LLR_USER_W-1:0]                             be_user,
+    input logic                                                    be_last,
     input logic                                                    beat_valid,
     input logic [      AXIS_OUT_W-1:0]                             beat_llr,
     input logic [      LLR_USER_W-1:0]                             beat_user,
@@ -44,6 +46,21 @@ module lsd_backend_checker
       due <= '0;
     end else if (advance) begin
       due <= (due >> 1) | (accept ? DUE_W'(1) << (32'(be_nt) + OFFSET - 1) : '0);
+    end
+  end
+
+  // Side data of the beats due, in the same places
+  logic [DUE_W-1:0][LLR_USER_W:0] due_side;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int unsigned i = 0; i < DUE_W; i++) begin
+        if (accept && i == 32'(be_nt) + OFFSET - 1) begin
+          due_side[i] <= {be_user, be_last};
+        end else if (i + 1 < DUE_W) begin
+          due_side[i] <= due_side[i+1];
+        end
+      end
     end
   end
 
@@ -102,6 +119,10 @@ module lsd_backend_checker
   beat_on_time_a :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid == due[0]);
 
+  beat_side_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      due[0] |-> beat_valid && ({beat_user, beat_last} == due_side[0]));
+
   legal_streams_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept |-> be_nt >= 3'd1 && be_nt <= 3'(MAX_NT));
@@ -126,6 +147,8 @@ bind lsd_backend lsd_backend_checker u_checker (
     .flush              (flush),
     .be_valid           (be_valid),
     .be_nt              (be_side.nt),
+    .be_user            ({be_side.error, be_side.subcarrier}),
+    .be_last            (be_side.last),
     .beat_valid         (beat_valid),
     .beat_llr           (beat_llr),
     .beat_user          (beat_user),

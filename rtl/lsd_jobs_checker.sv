@@ -258,6 +258,26 @@ module lsd_jobs_checker
       end
     end
 
+    // Channel jobs started and turned READY, for the ownership twins of the formal proof
+    logic [JOB_W-1:0] chan_started_q;
+    logic [JOB_W-1:0] chan_ready_q;
+    logic [JOB_W-1:0] chan_ready_next;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chan_started_q <= '0;
+        chan_ready_q   <= '0;
+      end else if (flush) begin
+        chan_started_q <= '0;
+        chan_ready_q   <= '0;
+      end else begin
+        chan_started_q <= chan_started_q + JOB_W'(chan_job_start);
+        chan_ready_q   <= chan_ready_q + JOB_W'(qr_done_valid);
+      end
+    end
+
+    assign chan_ready_next = chan_ready_q + 1'b1;
+
     // Previous cycle
     logic chan_job_start_past_q;
     logic qr_done_past_q;
@@ -295,6 +315,24 @@ module lsd_jobs_checker
     a_release_active_bank :
     assert property (vec_bank_release && !flush |-> bank_state[vec_release_bank] == BANK_ACTIVE);
 
+    // Every started job that is not READY loads into its own bank, and the current vector job's
+    // bank is READY or ACTIVE for it once its channels are in
+    a_loading_own_bank :
+    assert property (!flush && (chan_started_q != chan_ready_q) |->
+                     (bank_state[chan_ready_q[0]] == BANK_LOADING) &&
+                     (bank_job[chan_ready_q[0]] == chan_ready_q));
+
+    a_loading_second_bank :
+    assert property (!flush && (chan_started_q - chan_ready_q == JOB_W'(2)) |->
+                     (bank_state[chan_ready_next[0]] == BANK_LOADING) &&
+                     (bank_job[chan_ready_next[0]] == chan_ready_next));
+
+    a_vector_job_bank :
+    assert property (!flush && (chan_ready_q != vec_job_q) |-> vec_bank_usable);
+
+    a_vec_ok_when_ready :
+    assert property (!flush |-> vec_bank_ok == (chan_ready_q != vec_job_q));
+
     // Transitions
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       localparam logic BANK = bank;
@@ -305,9 +343,16 @@ module lsd_jobs_checker
       assign state   = bank_state[bank];
       assign entered = state != state_past_q;
 
+      logic [JOB_W-1:0] owner_past_q;
+
       always_ff @(posedge clk) begin
         state_past_q <= state;
+        owner_past_q <= bank_job[bank];
       end
+
+      a_owner_kept :
+      assert property (!flush_past_q && (state_past_q != BANK_FREE) && (state != BANK_FREE) |->
+                       bank_job[bank] == owner_past_q);
 
       a_owner_parity :
       assert property ((state != BANK_FREE) |-> bank_job[bank][0] == BANK);

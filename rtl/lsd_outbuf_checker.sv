@@ -16,6 +16,9 @@ module lsd_outbuf_checker
     input logic advance,
     input logic push,
     input logic pop,
+    input logic [AXIS_OUT_W-1:0] beat_llr,
+    input logic [LLR_USER_W-1:0] beat_user,
+    input logic beat_last,
     input logic [COUNT_W-1:0] count_q,
     input logic vec_accept,
     input logic [FLIGHT_W-1:0] flight_q,
@@ -70,6 +73,41 @@ module lsd_outbuf_checker
   flush_keeps_one_a :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> (count_q <= COUNT_W'(1)));
 
+  // A beat is presented from the cycle after its write once the beats ahead of it are taken
+  typedef logic [AXIS_OUT_W+LLR_USER_W:0] beat_t;
+
+  beat_t [  DEPTH-1:0] model_q;
+  logic  [COUNT_W-1:0] model_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_count_q <= '0;
+    end else if (flush) begin
+      model_count_q <= COUNT_W'(m_axis_llr_tvalid && !m_axis_llr_tready);
+    end else begin
+      if (pop) begin
+        for (int unsigned i = 0; i + 1 < DEPTH; i++) model_q[i] <= model_q[i+1];
+      end
+      if (push) begin
+        model_q[32'(model_count_q)-32'(pop)] <= {beat_llr, beat_user, beat_last};
+      end
+      model_count_q <= model_count_q + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  presented_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (model_count_q != '0) |->
+      m_axis_llr_tvalid && ({m_axis_llr_tdata, m_axis_llr_tuser, m_axis_llr_tlast} == model_q[0]));
+
+  presented_next_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && ((count_q == '0) || ((count_q == COUNT_W'(1)) && pop)) |=>
+      m_axis_llr_tvalid && ({m_axis_llr_tdata, m_axis_llr_tuser, m_axis_llr_tlast} ==
+                            $past(
+      {beat_llr, beat_user, beat_last}
+  )));
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -85,6 +123,9 @@ bind lsd_outbuf lsd_outbuf_checker #(
     .advance          (advance),
     .push             (push),
     .pop              (pop),
+    .beat_llr         (beat_llr),
+    .beat_user        (beat_user),
+    .beat_last        (beat_last),
     .count_q          (count_q),
     .vec_accept       (vec_accept),
     .flight_q         (flight_q),

@@ -171,6 +171,166 @@ module lsd_vecpath_checker
     end
   end
 
+  // Twins of the formal proofs, kept in registers so that sampling needs no care
+  localparam int unsigned DUE_W = 256;
+  localparam int unsigned ELAPSED_W = 9;
+  localparam logic [ELAPSED_W-1:0] LONG_AGO = '1;
+  localparam int unsigned TAG_DEPTH = QUEUE_DEPTH + 4;
+
+  typedef struct packed {
+    logic [2:0] nt;
+    logic [7:0] p;
+    logic [3:0] s1;
+    logic [7:0] ii;
+    logic [8:0] l;
+    logic       ph;
+  } figures_t;
+
+  typedef struct packed {
+    logic [SUB_W-1:0]  subcarrier;
+    logic              last;
+    logic [CORE_W-1:0] core;
+    logic              slot;
+  } tag_t;
+
+  function automatic int unsigned slot_end(input logic [2:0] nt, input logic ph,
+                                           input logic [7:0] p);
+    return 32'(nt) + 18 + 32'(ph) + 2 * 32'(p);
+  endfunction
+
+  function automatic logic [ELAPSED_W-1:0] older(input logic [ELAPSED_W-1:0] elapsed);
+    return (elapsed == LONG_AGO) ? elapsed : elapsed + 1'b1;
+  endfunction
+
+  logic phase_q;
+  logic [31:0] number_q;
+  logic [DUE_W-1:0] collect_due_q;
+  figures_t now_figures;
+  figures_t [MAX_HISTORY-1:0] figures_q;
+  logic [MAX_HISTORY-1:0][ELAPSED_W-1:0] elapsed_q;
+  tag_t [TAG_DEPTH-1:0] tag_q;
+  logic [$clog2(TAG_DEPTH)-1:0] tag_wr_q;
+  logic [$clog2(TAG_DEPTH)-1:0] tag_rd_q;
+  tag_t head_tag;
+  logic rule_1;
+  logic rule_2;
+  logic rule_3;
+  logic rule_4;
+  logic rule_5;
+
+  always_comb begin
+    lsd_timing_t timing;
+    timing = timing_of(int'(vec_nt), vec_modulation, int'(vec_k), NUM_CORES);
+    now_figures.nt = vec_nt;
+    now_figures.p = timing.p;
+    now_figures.s1 = timing.s1;
+    now_figures.ii = timing.ii;
+    now_figures.l = timing.l;
+    now_figures.ph = phase_q ^ vec_nt[0] ^ 1'((number_q / NUM_CORES) % 2);
+  end
+
+  // Conditions 1 to 5 against u, y, w and x of the interface document, at t = a + Nt + 6
+  localparam int unsigned U = 0;
+  localparam int unsigned Y = NUM_CORES - 1;
+  localparam int unsigned W = 2 * NUM_CORES - 1;
+  localparam int unsigned X = MAX_HISTORY - 1;
+
+  always_comb begin
+    rule_1 = elapsed_q[U] == LONG_AGO || 32'(elapsed_q[U]) >= 32'(figures_q[U].ii);
+    rule_2 = elapsed_q[W] == LONG_AGO ||
+        32'(elapsed_q[W]) + 32'(now_figures.nt) + 18 + 32'(now_figures.ph) >=
+        slot_end(figures_q[W].nt, figures_q[W].ph, figures_q[W].p);
+    rule_3 = elapsed_q[X] == LONG_AGO || 32'(elapsed_q[X]) + 32'(now_figures.nt) + 6 >=
+        slot_end(figures_q[X].nt, figures_q[X].ph, figures_q[X].p);
+    rule_4 = elapsed_q[Y] == LONG_AGO ||
+        32'(elapsed_q[Y]) + 32'(now_figures.nt) >=
+        32'(figures_q[Y].nt) + (32'(figures_q[Y].s1) + 1) / 2;
+    rule_5 = elapsed_q[U] == LONG_AGO ||
+        32'(elapsed_q[U]) + 32'(now_figures.l) >= 32'(figures_q[U].l) + 32'(now_figures.nt);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= 1'b0;
+    end else if (advance) begin
+      phase_q <= !phase_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      number_q <= '0;
+      collect_due_q <= '0;
+      elapsed_q <= {MAX_HISTORY{LONG_AGO}};
+      tag_wr_q <= '0;
+      tag_rd_q <= '0;
+    end else if (flush) begin
+      number_q <= '0;
+      collect_due_q <= '0;
+      elapsed_q <= {MAX_HISTORY{LONG_AGO}};
+      tag_wr_q <= '0;
+      tag_rd_q <= '0;
+    end else if (advance) begin
+      collect_due_q <= (collect_due_q >> 1) |
+          (vec_accept ? DUE_W'(1) << (32'(vec_nt) + 2 * 32'(now_figures.p) + 23) : '0);
+      if (vec_accept) begin
+        number_q <= number_q + 1;
+        elapsed_q[0] <= ELAPSED_W'(1);
+        for (int i = 1; i < MAX_HISTORY; i++) elapsed_q[i] <= older(elapsed_q[i-1]);
+        tag_wr_q <= (32'(tag_wr_q) == TAG_DEPTH - 1) ? '0 : tag_wr_q + 1'b1;
+      end else begin
+        for (int i = 0; i < MAX_HISTORY; i++) elapsed_q[i] <= older(elapsed_q[i]);
+      end
+      if (pop) begin
+        tag_rd_q <= (32'(tag_rd_q) == TAG_DEPTH - 1) ? '0 : tag_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && vec_accept) begin
+      figures_q[0] <= now_figures;
+      for (int i = 1; i < MAX_HISTORY; i++) figures_q[i] <= figures_q[i-1];
+      tag_q[tag_wr_q] <= '{
+          subcarrier: s_axis_vec_tuser,
+          last: s_axis_vec_tlast,
+          core: CORE_W'(number_q % NUM_CORES),
+          slot: 1'((number_q / NUM_CORES) % 2)
+      };
+    end
+  end
+
+  assign head_tag = tag_q[tag_rd_q];
+
+  // Collection exactly Nt + 2P + 24 advance cycles after acceptance, in acceptance order
+  collect_on_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n) advance && !flush |-> pop == collect_due_q[0]);
+
+  collect_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> (head_subcarrier == head_tag.subcarrier) && (head_last == head_tag.last) &&
+      (head_core == head_tag.core) && (head_slot == head_tag.slot));
+
+  rule_1_a :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_accept |-> rule_1);
+
+  rule_2_a :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_accept |-> rule_2);
+
+  rule_3_a :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_accept |-> rule_3);
+
+  rule_4_a :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_accept |-> rule_4);
+
+  rule_5_a :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_accept |-> rule_5);
+
+  rule_needed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance && vec_bank_ok && !flush && rule_1 && rule_2 && rule_3 && rule_4 && rule_5 |->
+      s_axis_vec_tready);
+
   // Acceptance
   accept_needs_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)

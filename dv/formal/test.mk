@@ -1,0 +1,2 @@
+# Formal proofs, kept in their own fragment
+include dv/formal/formal.mk
