@@ -32,4 +32,3 @@ timing-table:
 
 clean:
 	rm -rf $(BUILD)
-include dv/accuracy/accuracy.mk

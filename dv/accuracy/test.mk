@@ -1,0 +1,1 @@
+include dv/accuracy/accuracy.mk
