@@ -11,3 +11,4 @@ rtl/lsd_merge_checker.sv
 rtl/lsd_core_checker.sv
 rtl/lsd_backend_checker.sv
 rtl/lsd_top_bind.sv
+rtl/lsd_cover.sv
