@@ -354,8 +354,10 @@ module lsd_dispatch
   // Rotation input, with the entry from the store output register
   assign read_stage = stage_q[NUM_STAGES-1];
   assign rot_in_valid = stage_valid_q[NUM_STAGES-1];
-  assign rot_in_qh = store_entry.qh;
-  assign rot_in_r = store_entry.r;
+  // An entry that was never loaded holds whatever the RAM powered up with, which breaks the
+  // search's range bounds. We search a zero channel instead, and the back end zeroes the LLRs.
+  assign rot_in_qh = store_loaded ? store_entry.qh : '0;
+  assign rot_in_r = store_loaded ? store_entry.r : '0;
   assign rot_in_y = read_stage.y;
   assign rot_in_nt = read_stage.cfg.nt;
   assign rot_in_nr = read_stage.cfg.nr;
