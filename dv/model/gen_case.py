@@ -1,8 +1,7 @@
 #!/usr/bin/env python3
 """Writes the stimulus and expected files of a top-level case.
 
-Case fields: seed, num_cores, jobs (cfg_index, cfg, subcarriers, vectors, snr_db, channel,
-unloaded, junk, nv, h), described in the README of the cases folder.
+The case fields are described in the README of the cases folder.
 """
 
 import argparse
@@ -94,137 +93,306 @@ def make_vector(rng, h, nv, cfg):
     return [(int(re), int(im)) for re, im in yq], index.tolist()
 
 
+# Corner-case events of one vector, so that a case can assert that it reaches what it is for
+
+def vector_events(entry, y, cfg):
+    nt, modulation = cfg["nt"], cfg["modulation"]
+    m = model.points(modulation)
+    width = model.bits_per_dim(modulation)
+    depth = 2 * nt
+    z_real = model.rotate(entry, y, nt, cfg["nr"])
+    rr = model.real_r(entry, nt)
+    history = model.search(z_real, rr, nt, modulation, cfg["k"], levels=True)
+    events = set()
+
+    # parents of every level with the row they expand
+    parents = [[(0, 0, z_real[depth - 1])]] + history[:-1]
+    for level, nodes in enumerate(parents, start=1):
+        rho = rr[depth - level][depth - level]
+        if rho == 0:
+            events.add("zero_rho")
+            continue
+        for _, _, b in nodes:
+            if any(b == rho * (2 * j + 2 - m) for j in range(m - 1)):
+                events.add("midpoint")
+            if any(b == rho * model.symbol(x, m) for x in range(m)):
+                events.add("lattice")
+    for nodes in history:
+        peds = [node[0] for node in nodes]
+        if len(set(peds)) < len(peds):
+            events.add("ped_tie")
+
+    # a lane whose bit is the same in every candidate has no counter-hypothesis
+    for stream in range(nt):
+        for q in range(2 * width):
+            bits = set()
+            for _, label, _ in history[-1]:
+                index = model.candidate_points(label, nt)
+                row = 2 * entry["perm"].index(stream) + (1 if q >= width else 0)
+                x = index[row]
+                gray = x ^ (x >> 1)
+                bits.add((gray >> (width - 1 - q % width)) & 1)
+            if len(bits) == 1:
+                events.add("clip")
+    return events
+
+
 # Case
+
+RESET_WORD = cfg_word({"nt": 1, "nr": 1, "modulation": 0, "k": 4, "llr_shift": 0,
+                       "llr_clip": 127})
+EVENTS = ("clip", "midpoint", "lattice", "zero_rho", "ped_tie")
+ENDS = ("none", "flush", "reset")
+
+
+def channel_rows(rng, job, cfg, cfg_index, subcarriers, nv, junk):
+    """Row beats of one channel job with its framing errors, and the entries it loads."""
+    nt, nr = cfg["nt"], cfg["nr"]
+    dropped_rows = set(job.get("drop_row", []))
+    short_last = job.get("short_last", False)
+    if (dropped_rows or short_last) and nr < 2:
+        raise ValueError("a matrix can lose a row only with Nr >= 2")
+    lines = []
+    store = {}
+    channels = {}
+    for matrix, subcarrier in enumerate(subcarriers):
+        h = make_channel(rng, job, nt, nr)
+        channels[subcarrier] = h
+        final = matrix == len(subcarriers) - 1
+        rows = nr
+        if matrix in dropped_rows:
+            if final:
+                raise ValueError("drop_row on the last matrix is a short matrix, use short_last")
+            if subcarriers[matrix + 1] == subcarrier:
+                raise ValueError("drop_row needs a different subcarrier on the next matrix")
+            rows = nr - 1
+        if final and short_last:
+            rows = nr - 1
+        if rows == nr:
+            entry = model.qr_fixed([[tuple(h[i][j]) for j in range(nt)] for i in range(nr)],
+                                   nv, cfg["modulation"], nt, nr)
+            store[subcarrier] = model.unpack_entry(model.pack_entry(entry))
+        for row in range(rows):
+            data = pack_elements([h[row][j] for j in range(nt)])
+            if row == 0:
+                data |= nv << 96
+            if junk:
+                for j in range(nt, 4):
+                    data |= random_bits(rng, 24) << (24 * j)
+                data |= random_bits(rng, 16) << 112
+                if row:
+                    data |= random_bits(rng, 16) << 96
+            user_index = cfg_index
+            if junk and (matrix or row):
+                user_index = int(rng.integers(0, 16))
+            last = int(final and row == rows - 1)
+            lines.append(f"{data:032x} {user_index << 10 | subcarrier:04x} {last}")
+    return lines, store, channels
+
 
 def generate(case, out):
     rng = np.random.default_rng(case.get("seed", 1))
     num_cores = case.get("num_cores", model.NUM_CORES)
     out.mkdir(parents=True, exist_ok=True)
+    epochs = case.get("epochs", [{"jobs": case.get("jobs", [])}])
 
     apb = {}
+    apb_lines = []
     chan_lines = []
     vec_lines = []
     llr_lines = []
     vectors_meta = []
-    schedule_input = []
     jobs_meta = []
+    epochs_meta = []
+    previous_end = "none"
 
-    for job_number, job in enumerate(case["jobs"]):
-        cfg = dict(job["cfg"])
-        cfg.setdefault("llr_shift", 0)
-        cfg.setdefault("llr_clip", 127)
-        check_cfg(cfg)
-        if job.get("channel", "rayleigh") not in CHANNELS:
-            raise ValueError(f"unknown channel {job['channel']}")
-        nt, nr = cfg["nt"], cfg["nr"]
-        cfg_index = job.get("cfg_index", 0)
-        word = cfg_word(cfg)
-        if apb.get(cfg_index, word) != word:
-            raise ValueError(f"configuration entry {cfg_index} used with two values")
-        apb[cfg_index] = word
-        junk = job.get("junk", False)
+    for epoch_number, epoch in enumerate(epochs):
+        end = epoch.get("end", {"kind": "none"})
+        if end["kind"] not in ENDS:
+            raise ValueError(f"unknown epoch end {end['kind']}")
+        if end["kind"] != "none" and epoch_number == len(epochs) - 1:
+            raise ValueError("the last epoch must run to its end")
+        epoch_writes = []
+        epoch_vectors = []
+        chan_start = len(chan_lines)
+        vec_start = len(vec_lines)
 
-        # subcarriers and their channel store entries
-        subcarriers = job.get("subcarriers", 16)
-        if isinstance(subcarriers, int):
-            subcarriers = [int(v) for v in rng.choice(STORE_DEPTH, subcarriers, replace=False)]
-        nv = noise_variance(job, nt)
-        store = {}
-        channels = {}
-        for matrix, subcarrier in enumerate(subcarriers):
-            h = make_channel(rng, job, nt, nr)
-            entry = model.qr_fixed([[tuple(h[i][j]) for j in range(nt)] for i in range(nr)],
-                                   nv, cfg["modulation"], nt, nr)
-            store[subcarrier] = model.unpack_entry(model.pack_entry(entry))
-            channels[subcarrier] = h
-            for row in range(nr):
-                elements = [h[row][j] for j in range(nt)]
-                data = pack_elements(elements)
-                if row == 0:
-                    data |= nv << 96
+        for job in epoch["jobs"]:
+            cfg = dict(job["cfg"])
+            cfg.setdefault("llr_shift", 0)
+            cfg.setdefault("llr_clip", 127)
+            check_cfg(cfg)
+            if job.get("channel", "rayleigh") not in CHANNELS:
+                raise ValueError(f"unknown channel {job['channel']}")
+            nt, nr = cfg["nt"], cfg["nr"]
+            cfg_index = job.get("cfg_index", 0)
+            word = cfg_word(cfg)
+            if apb.get(cfg_index, word) != word:
+                raise ValueError(f"configuration entry {cfg_index} used with two values")
+            if cfg_index not in apb:
+                # after a reset the table holds its reset values and nothing is written
+                if previous_end == "reset":
+                    if word != RESET_WORD:
+                        raise ValueError("after a reset a job can only use a reset entry")
+                else:
+                    epoch_writes.append((cfg_index, word))
+                apb[cfg_index] = word
+            elif previous_end == "reset" and word != RESET_WORD:
+                raise ValueError("after a reset a job can only use a reset entry")
+            junk = job.get("junk", False)
+
+            # subcarriers and their channel store entries
+            subcarriers = job.get("subcarriers", 16)
+            if isinstance(subcarriers, int):
+                subcarriers = [int(v) for v in rng.choice(STORE_DEPTH, subcarriers, replace=False)]
+            nv = noise_variance(job, nt)
+            rows, store, channels = channel_rows(rng, job, cfg, cfg_index, subcarriers, nv, junk)
+            chan_lines.extend(rows)
+
+            # vectors
+            count = job["vectors"]
+            unloaded = set(int(v) for v in rng.choice(count, job.get("unloaded", 0),
+                                                      replace=False))
+            free = sorted(set(range(STORE_DEPTH)) - set(subcarriers))
+            spare = job.get("spare", 0)
+            targets = sorted(set(subcarriers) - set(subcarriers[len(subcarriers) - spare:]))
+            explicit_y = job.get("y")
+            p, ii, latency, _ = model.figures(nt, cfg["modulation"], cfg["k"], num_cores)
+            events = set()
+            clip_lanes = 0
+            for number in range(count):
+                if number in unloaded:
+                    subcarrier = free[int(rng.integers(0, len(free)))]
+                    h = make_channel(rng, {}, nt, nr)
+                elif job.get("vector_order") == "cycle":
+                    subcarrier = targets[number % len(targets)]
+                    h = channels[subcarrier]
+                else:
+                    subcarrier = targets[int(rng.integers(0, len(targets)))]
+                    h = channels[subcarrier]
+                y, sent = make_vector(rng, h, nv, cfg)
+                if explicit_y:
+                    y = [tuple(int(v) for v in value) for value in
+                         explicit_y[number % len(explicit_y)]]
+                    sent = None
+                is_loaded = subcarrier in store
+                data = pack_elements(y)
                 if junk:
-                    for j in range(nt, 4):
-                        data |= random_bits(rng, 24) << (24 * j)
-                    data |= random_bits(rng, 16) << 112
-                    if row:
-                        data |= random_bits(rng, 16) << 96
-                user_index = cfg_index
-                if junk and (matrix or row):
-                    user_index = int(rng.integers(0, 16))
-                last = int(matrix == len(subcarriers) - 1 and row == nr - 1)
-                chan_lines.append(f"{data:032x} {user_index << 10 | subcarrier:04x} {last}")
+                    data |= random_bits(rng, 128 - 24 * nr) << (24 * nr)
+                last = int(number == count - 1)
+                vec_lines.append(f"{data:032x} {subcarrier:03x} {last}")
 
-        # vectors
-        count = job["vectors"]
-        unloaded = set(int(v) for v in rng.choice(count, job.get("unloaded", 0), replace=False))
-        free = sorted(set(range(STORE_DEPTH)) - set(subcarriers))
-        loaded_list = sorted(store)
-        p, ii, latency, _ = model.figures(nt, cfg["modulation"], cfg["k"], num_cores)
-        for number in range(count):
-            is_loaded = number not in unloaded
-            if is_loaded:
-                subcarrier = loaded_list[int(rng.integers(0, len(loaded_list)))]
-                h = channels[subcarrier]
-            else:
-                subcarrier = free[int(rng.integers(0, len(free)))]
-                h = make_channel(rng, {}, nt, nr)
-            y, sent = make_vector(rng, h, nv, cfg)
-            data = pack_elements(y)
-            if junk:
-                data |= random_bits(rng, 128 - 24 * nr) << (24 * nr)
-            last = int(number == count - 1)
-            vec_lines.append(f"{data:032x} {subcarrier:03x} {last}")
+                llr, error = model.detect_vector(store.get(subcarrier), is_loaded, y, cfg)
+                if is_loaded and job.get("expect"):
+                    found = vector_events(store[subcarrier], y, cfg)
+                    events |= found
+                    if "clip" in found:
+                        clip_lanes += sum(abs(value) == cfg["llr_clip"] for value in llr)
+                beat = 0
+                for lane, value in enumerate(llr):
+                    beat |= (value & 0xFF) << (8 * lane)
+                llr_lines.append(f"{beat:064x} {error << 10 | subcarrier:03x} {last} {latency}")
 
-            llr, error = model.detect_vector(store.get(subcarrier), is_loaded, y, cfg)
-            beat = 0
-            for lane, value in enumerate(llr):
-                beat |= (value & 0xFF) << (8 * lane)
-            llr_lines.append(f"{beat:064x} {error << 10 | subcarrier:03x} {last} {latency}")
+                vectors_meta.append({"job": len(jobs_meta), "subcarrier": subcarrier,
+                                     "loaded": is_loaded, "cfg_index": cfg_index,
+                                     "sent": sent, "p": p, "ii": ii, "l": latency})
+                epoch_vectors.append({"cfg": cfg, "job": len(jobs_meta),
+                                      "sync": job.get("sync", False) and number == 0})
 
-            vectors_meta.append({"job": job_number, "subcarrier": subcarrier,
-                                 "loaded": is_loaded, "cfg_index": cfg_index,
-                                 "sent": sent, "p": p, "ii": ii, "l": latency})
-            schedule_input.append({"cfg": cfg})
+            # the case must really reach the corner it was written for
+            missing = set(job.get("expect", [])) - events
+            if set(job.get("expect", [])) - set(EVENTS):
+                raise ValueError(f"unknown expected event in {job['expect']}")
+            if missing:
+                raise ValueError(f"job {len(jobs_meta)} never reaches {sorted(missing)}")
+            if "clip" in job.get("expect", []) and clip_lanes == 0:
+                raise ValueError(f"job {len(jobs_meta)} has no LLR at the clip value")
 
-        jobs_meta.append({"cfg_index": cfg_index, "cfg": cfg, "nv": nv,
-                          "subcarriers": subcarriers, "matrices": len(subcarriers),
-                          "vectors": count, "p": p, "ii": ii, "l": latency})
+            jobs_meta.append({"cfg_index": cfg_index, "cfg": cfg, "nv": nv,
+                              "subcarriers": subcarriers, "matrices": len(subcarriers),
+                              "vectors": count, "p": p, "ii": ii, "l": latency,
+                              "epoch": epoch_number, "sync": job.get("sync", False),
+                              "events": sorted(events)})
 
-    # back-to-back acceptance for both start parities
-    spacing = {}
-    for parity in (0, 1):
-        for item in schedule_input:
-            item.pop("present", None)
-        schedule_input[0]["present"] = parity
-        accepted = model.schedule(schedule_input, num_cores)
-        spacing[str(parity)] = [0] + [accepted[v]["accept"] - accepted[v - 1]["accept"]
-                                      for v in range(1, len(accepted))]
-    bank_dependent = []
-    first = 0
-    for job_number, job in enumerate(jobs_meta):
-        if job_number >= 2:
-            bank_dependent.append(first)
-        first += job["vectors"]
+        add_acceptance(epoch_vectors, vectors_meta[len(vectors_meta) - len(epoch_vectors):],
+                       num_cores)
+        for index, word in epoch_writes:
+            apb_lines.append(f"W {CFG_BASE + 16 * index:03x} {word:08x}")
+        epochs_meta.append({"jobs": len(epoch["jobs"]),
+                            "channel_beats": len(chan_lines) - chan_start,
+                            "vector_beats": len(vec_lines) - vec_start,
+                            "apb_writes": len(epoch_writes), "end": end["kind"],
+                            "take": end.get("take", 0)})
+        previous_end = end["kind"]
+
+    # refused writes go last, to entries that no job uses
+    for index, word in case.get("refused_writes", []):
+        if index in apb:
+            raise ValueError(f"refused write to entry {index}, which a job uses")
+        apb_lines.append(f"W {CFG_BASE + 16 * index:03x} {word:08x}")
+    epochs_meta[0]["apb_writes"] += len(case.get("refused_writes", []))
+    if len(epochs) > 1 and case.get("refused_writes"):
+        raise ValueError("refused writes are supported with one epoch only")
 
     meta = {
         "num_cores": num_cores,
         "jobs": jobs_meta,
+        "epochs": epochs_meta,
         "channel_beats": len(chan_lines),
         "vector_beats": len(vec_lines),
         "llr_beats": len(llr_lines),
-        "apb_writes": len(apb),
+        "apb_writes": len(apb_lines),
         "vectors": vectors_meta,
-        "accept_spacing": spacing,
-        "accept_spacing_bank_dependent": bank_dependent,
     }
 
-    (out / "apb.txt").write_text("".join(f"W {CFG_BASE + 16 * index:03x} {word:08x}\n"
-                                         for index, word in sorted(apb.items())))
+    (out / "apb.txt").write_text("".join(line + "\n" for line in apb_lines))
     (out / "chan.txt").write_text("".join(line + "\n" for line in chan_lines))
     (out / "vec.txt").write_text("".join(line + "\n" for line in vec_lines))
     (out / "llr.txt").write_text("".join(line + "\n" for line in llr_lines))
     (out / "meta.json").write_text(json.dumps(meta, indent=1) + "\n")
     return meta
+
+
+def add_acceptance(vectors, metas, num_cores):
+    """Expected acceptance cycles of the vectors that follow a synchronised job.
+
+    A synchronised job starts when nothing is in flight and its bank and that of the next job
+    are READY, so the acceptances of the two jobs follow from the acceptance rule alone. A third
+    job waits for a bank that the first one frees, so it is not covered. The cycles are given
+    relative to the segment's first acceptance, for an even ("accept0") and
+    an odd ("accept1") first acceptance, because the slot parity counts from reset.
+    """
+    starts = [number for number, vector in enumerate(vectors) if vector["sync"]]
+    for meta in metas:
+        meta["segment"] = -1
+        meta["accept0"] = -1
+        meta["accept1"] = -1
+    if not starts:
+        return
+    largest = max(model.figures(v["cfg"]["nt"], v["cfg"]["modulation"], v["cfg"]["k"],
+                                num_cores)[2] for v in vectors)
+    for parity in (0, 1):
+        items = [{"cfg": vector["cfg"]} for vector in vectors]
+        done = []
+        for segment, start in enumerate(starts):
+            stop = starts[segment + 1] if segment + 1 < len(starts) else len(items)
+            jobs = [vector["job"] for vector in vectors]
+            covered = [number for number in range(start, stop) if jobs[number] <= jobs[start] + 1]
+            stop = covered[-1] + 1
+
+            # everything before has drained long ago
+            present = max([d["due"] for d in done], default=0) + 4 * largest
+            present += (present - parity) & 1
+            items[start]["present"] = present
+            for number in range(len(done), start):
+                items[number]["present"] = None
+            done = model.schedule(items[:stop], num_cores)
+            first = done[start]["accept"]
+            if first != present:
+                raise ValueError("a synchronised job does not start on presentation")
+            for number in range(start, stop):
+                metas[number]["segment"] = segment
+                metas[number][f"accept{parity}"] = done[number]["accept"] - first
 
 
 def main():

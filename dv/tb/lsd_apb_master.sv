@@ -67,6 +67,48 @@ module lsd_apb_master (
     pstrb   = 'x;
   endtask
 
+  // Read started in reset: the access phase is held while rst_n is low, where pready must stay
+  // low, and a new transfer starts as the reset is released, so its setup phase is the first
+  // cycle after reset.
+  task automatic read_across_reset(input logic [11:0] address, output logic [31:0] read_data,
+                                   output logic error, output int ready_in_reset, output int waits);
+    ready_in_reset = 0;
+    waits = 0;
+    paddr   = address;
+    pwrite  = 1'b0;
+    pwdata  = 'x;
+    pstrb   = 4'b0000;
+    pprot   = 3'b000;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(posedge clk);
+    #100ps;
+    penable = 1'b1;
+    while (!rst_n) begin
+      @(posedge clk or posedge rst_n);
+      if (!rst_n && pready) ready_in_reset++;
+    end
+
+    // Setup phase in the first cycle after reset
+    penable = 1'b0;
+    @(posedge clk);
+    #100ps;
+    penable = 1'b1;
+    @(posedge clk);
+    while (!pready) begin
+      waits++;
+      @(posedge clk);
+    end
+    read_data = prdata;
+    error = pslverr;
+    #100ps;
+    psel    = 1'b0;
+    penable = 1'b0;
+    paddr   = 'x;
+    pwrite  = 1'bx;
+    pstrb   = 'x;
+  endtask
+
   task automatic write(input logic [11:0] address, input logic [31:0] data, output logic error);
     logic [31:0] unused_data;
     transfer(address, 1'b1, data, 4'b1111, unused_data, error);

@@ -22,6 +22,10 @@ module lsd_axis_sink #(
   logic [63:0] handshake_cycle[$];
 
   bit random_ready = 0;
+  // tready stays low once this many beats were taken, while not negative
+  int stop_after = -1;
+  // a beat waited on tready, so the output buffer may have stopped the vector path
+  bit stalled = 0;
   int ready_percent = 50;
   int unsigned random_state = 1;
 
@@ -50,11 +54,13 @@ module lsd_axis_sink #(
       @(posedge clk);
       if (!rst_n) begin
         waiting = 0;
+        stalled = 0;
       end else begin
         if (tvalid && !waiting) begin
           first_valid = cycle;
           waiting = 1;
         end
+        if (tvalid && !tready) stalled = 1;
         if (tvalid && tready) begin
           beat_data.push_back(tdata);
           beat_user.push_back(tuser);
@@ -67,6 +73,8 @@ module lsd_axis_sink #(
 
       #100ps;
       if (!rst_n) begin
+        tready = 1'b0;
+      end else if (stop_after >= 0 && beat_data.size() >= stop_after) begin
         tready = 1'b0;
       end else if (random_ready) begin
         tready = int'(random_state % 100) < ready_percent;

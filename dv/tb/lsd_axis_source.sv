@@ -110,19 +110,40 @@ module lsd_axis_source #(
     $fclose(fd);
   endtask
 
-  // Presents every loaded beat in order and returns after the last handshake. Outputs change a
-  // short skew after the clock edge with blocking assignments, because the simulator can drop the
-  // second of two nonblocking assignments that one suspended process makes in a time step.
-  task automatic send();
-    int index = 0;
-    @(posedge clk);
-    while (!rst_n) @(posedge clk);
-    #100ps;
-    while (index < beat_data.size()) begin
+  // Flow control from the testbench
+  bit abort_request = 0;
+  bit aborted = 0;
+  bit presenting = 0;
+
+  task automatic drop();
+    tvalid = 1'b0;
+    tdata = 'x;
+    tuser = 'x;
+    tlast = 1'bx;
+    presenting = 0;
+  endtask
+
+  // Presents beats first to first + count - 1 in order and returns after the last handshake.
+  // Outputs change a short skew after the clock edge with blocking assignments, because the
+  // simulator can drop the second of two nonblocking assignments that one suspended process makes
+  // in a time step. Called in reset, the first beat is presented as the reset is released, so it
+  // can be taken in the first cycle after reset. A reset or an abort request ends the run.
+  task automatic send_range(input int first, input int count);
+    int index = first;
+    abort_request = 0;
+    aborted = 0;
+    if (!rst_n) begin
+      @(posedge rst_n);
+    end else begin
+      @(posedge clk);
+      #100ps;
+    end
+    while (index < first + count) begin
       if (gap_percent > 0 && int'(random_state % 100) < gap_percent) begin
         random_state = next_random(random_state);
         tvalid = 1'b0;
-        @(posedge clk);
+        @(posedge clk or negedge rst_n);
+        if (!rst_n) break;
         #100ps;
         continue;
       end
@@ -132,18 +153,35 @@ module lsd_axis_source #(
       tdata = beat_data[index];
       tuser = beat_user[index];
       tlast = beat_last[index];
-      @(posedge clk);
+      presenting = 1;
+      @(posedge clk or negedge rst_n);
+      if (!rst_n) break;
       present_cycle.push_back(cycle);
-      while (!tready) @(posedge clk);
+      while (!tready) begin
+        @(posedge clk or negedge rst_n);
+        if (!rst_n) break;
+      end
+      if (!rst_n) break;
       handshake_cycle.push_back(cycle);
+      presenting = 0;
       index++;
       #100ps;
+      if (abort_request) break;
     end
-    tvalid = 1'b0;
-    tdata  = 'x;
-    tuser  = 'x;
-    tlast  = 1'bx;
+    aborted = index < first + count;
+    if (present_cycle.size() > handshake_cycle.size()) void'(present_cycle.pop_back());
+    drop();
   endtask
+
+  task automatic send();
+    send_range(0, beat_data.size());
+  endtask
+
+  // Cycles the current beat has waited for its handshake
+  function automatic longint stalled_cycles();
+    if (!presenting || present_cycle.size() <= handshake_cycle.size()) return 0;
+    return longint'(cycle) - longint'(present_cycle[present_cycle.size()-1]);
+  endfunction
 
   function automatic int beats();
     return beat_data.size();

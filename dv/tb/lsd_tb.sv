@@ -16,7 +16,10 @@ module lsd_tb;
   // Register map
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegParams = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
   localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegBank0Job = 12'h010;
+  localparam logic [11:0] RegBank1Job = 12'h014;
   localparam logic [11:0] RegChanJobs = 12'h018;
   localparam logic [11:0] RegVecJobs = 12'h01C;
   localparam logic [11:0] RegVecCount = 12'h020;
@@ -44,7 +47,31 @@ module lsd_tb;
     int p;
     int ii;
     int l;
+    int epoch;
+    int number;
+    bit sync;
   } job_t;
+
+  // An epoch runs from reset or flush to the next reset or flush
+  typedef struct {
+    string finish;
+    int take;
+    int first_job;
+    int jobs;
+    int first_chan;
+    int chan_beats;
+    int first_vector;
+    int vectors;
+    int first_write;
+    int writes;
+    int chan_base;
+    int vec_base;
+    int llr_base;
+    bit parity_known;
+    longint flush_cycle;
+    int chan_jobs_done;
+    int taken;
+  } epoch_t;
 
   // Clock, reset and cycle count
   logic clk;
@@ -54,8 +81,12 @@ module lsd_tb;
   /* verilator lint_on SYNCASYNCNET */
   logic [63:0] cycle;
 
+  // The reset falls just after time zero, so that every asynchronous reset sees an edge whatever
+  // value the simulator gave rst_n at start-up
   initial begin
     clk   = 1'b0;
+    rst_n = 1'b1;
+    #10ps;
     rst_n = 1'b0;
   end
 
@@ -203,7 +234,10 @@ module lsd_tb;
   logic [10:0] expected_user[$];
   logic expected_last[$];
   int expected_latency[$];
+  int expected_segment[$];
+  int expected_offset[2][$];
   string meta[string];
+  epoch_t epochs[$];
 
   // Expectations derived from the stimulus
   logic [31:0] cfg_table[TableEntries];
@@ -214,8 +248,11 @@ module lsd_tb;
   int expected_index = 0;
   int expected_dup = 0;
   int expected_unloaded = 0;
-  int vector_jobs = 0;
   int refused_writes = 0;
+  int counted_from = 0;
+  bit epoch_over = 0;
+  int llr_checked = 0;
+  string test_name = "";
 
   // Results
   int failures = 0;
@@ -225,12 +262,18 @@ module lsd_tb;
   int latency_min[int];
   int latency_max[int];
   int latency_count[int];
+  logic [31:0] latency_word[int];
+  int required_rate = 0;
+  real measured_rate = 0.0;
+  int vectors_accepted = 0;
+  int exact_accepts = 0;
   bit irq_must_be_low = 0;
 
   // Reporting
   task automatic fail(input string message);
     failures++;
-    if (failures <= 20) $display("FAIL case=%s seed=%0d %s", case_name, seed, message);
+    if (failures <= 20)
+      $display("FAIL test=%s case=%s seed=%0d %s", test_name, case_name, seed, message);
     if (failures == 20) $display("lsd_tb: further failures are counted but not printed");
   endtask
 
@@ -489,67 +532,149 @@ module lsd_tb;
       fail($sformatf("meta.json %s is %0d, the testbench derives %0d", path, stored, value));
   endtask
 
+  // Epoch boundaries from meta.json
+  task automatic read_epochs();
+    int count = 0;
+    int chan = 0;
+    int vector = 0;
+    int write = 0;
+    int job = 0;
+    while (meta.exists($sformatf("epochs.%0d.end", count))) count++;
+    if (count == 0) $fatal(1, "lsd_tb: meta.json lists no epochs");
+    for (int e = 0; e < count; e++) begin
+      epoch_t epoch;
+      epoch.finish = meta[$sformatf("epochs.%0d.end", e)];
+      if (epoch.finish != "none" && epoch.finish != "flush" && epoch.finish != "reset")
+        $fatal(1, "lsd_tb: epoch %0d ends with unknown %s", e, epoch.finish);
+      if (epoch.finish != "none" && e == count - 1)
+        $fatal(1, "lsd_tb: the last epoch must run to its end");
+      meta_int($sformatf("epochs.%0d.take", e), epoch.take);
+      meta_int($sformatf("epochs.%0d.jobs", e), epoch.jobs);
+      meta_int($sformatf("epochs.%0d.channel_beats", e), epoch.chan_beats);
+      meta_int($sformatf("epochs.%0d.vector_beats", e), epoch.vectors);
+      meta_int($sformatf("epochs.%0d.apb_writes", e), epoch.writes);
+      epoch.first_job = job;
+      epoch.first_chan = chan;
+      epoch.first_vector = vector;
+      epoch.first_write = write;
+      epoch.parity_known = 1;
+      epoch.flush_cycle = -1;
+      epoch.chan_jobs_done = epoch.jobs;
+      epoch.taken = epoch.vectors;
+      if (epoch.finish == "flush") epoch.taken = epoch.take + 1;
+      if (epoch.finish != "none" && (epoch.take < 1 || epoch.take >= epoch.vectors))
+        $fatal(1, "lsd_tb: epoch %0d must take 1 to %0d beats", e, epoch.vectors - 1);
+      job += epoch.jobs;
+      chan += epoch.chan_beats;
+      vector += epoch.vectors;
+      write += epoch.writes;
+      epochs.push_back(epoch);
+    end
+    if (chan != chan_source.beats() || vector != vec_source.beats() || write != apb_address.size())
+      $fatal(1, "lsd_tb: the epochs of meta.json do not add up to the case files");
+  endtask
+
   // Jobs, matrix framing and loaded subcarriers from the stimulus, by the rules of the interface
-  // document, so that the error counters and error flags can be predicted.
+  // document, so that the error counters and error flags can be predicted. Job numbers restart
+  // in every epoch, and the table returns to its reset values after a reset.
   task automatic derive_jobs();
-    bit   job_open = 0;
-    int   rows = 0;
-    int   current = 0;
-    int   job = -1;
-    job_t cfg;
+    int job = -1;
+    int vector_jobs = 0;
+    int errors_before;
 
-    for (int i = 0; i < TableEntries; i++) cfg_table[i] = CfgReset;
-    foreach (apb_address[i]) begin
-      logic [3:0] entry = apb_address[i][7:4];
-      if (cfg_legal(apb_data[i])) cfg_table[entry] = apb_data[i] & CfgMask;
-      else refused_writes++;
-    end
+    for (int e = 0; e < epochs.size(); e++) begin
+      bit   job_open = 0;
+      int   rows = 0;
+      int   current = 0;
+      job_t cfg;
+      errors_before = expected_short + expected_index + expected_dup + expected_unloaded;
+      if (e == 0 || epochs[e-1].finish == "reset") begin
+        for (int i = 0; i < TableEntries; i++) cfg_table[i] = CfgReset;
+        expected_short = 0;
+        expected_index = 0;
+        expected_dup = 0;
+        expected_unloaded = 0;
+        refused_writes = 0;
+        errors_before = 0;
+        counted_from = e;
+      end
+      for (int i = epochs[e].first_write; i < epochs[e].first_write + epochs[e].writes; i++) begin
+        logic [3:0] entry = apb_address[i][7:4];
+        if (cfg_legal(apb_data[i])) cfg_table[entry] = apb_data[i] & CfgMask;
+        else refused_writes++;
+      end
 
-    for (int i = 0; i < chan_source.beats(); i++) begin
-      int subcarrier = int'(chan_source.beat_user[i][9:0]);
-      if (subcarrier >= StoreDepth)
-        $fatal(1, "lsd_tb: channel beat %0d uses subcarrier %0d beyond STORE_DEPTH", i, subcarrier);
-      if (!job_open) begin
-        logic [3:0] entry = chan_source.beat_user[i][13:10];
-        job++;
-        cfg = figures(int'(entry), cfg_table[entry]);
-        jobs.push_back(cfg);
-        job_open = 1;
-        rows = 0;
+      for (int i = epochs[e].first_chan; i < epochs[e].first_chan + epochs[e].chan_beats; i++) begin
+        int subcarrier = int'(chan_source.beat_user[i][9:0]);
+        if (subcarrier >= StoreDepth)
+          $fatal(
+              1, "lsd_tb: channel beat %0d uses subcarrier %0d beyond STORE_DEPTH", i, subcarrier
+          );
+        if (!job_open) begin
+          logic [3:0] entry = chan_source.beat_user[i][13:10];
+          job++;
+          cfg = figures(int'(entry), cfg_table[entry]);
+          cfg.epoch = e;
+          cfg.number = job - epochs[e].first_job;
+          meta_bool($sformatf("jobs.%0d.sync", job), cfg.sync);
+          jobs.push_back(cfg);
+          job_open = 1;
+          rows = 0;
+        end
+        if (rows > 0 && subcarrier != current) begin
+          expected_index++;
+          rows = 0;
+        end
+        if (rows == 0) current = subcarrier;
+        rows++;
+        if (rows == cfg.nr) begin
+          if (loaded.exists(loaded_key(job, subcarrier))) expected_dup++;
+          loaded[loaded_key(job, subcarrier)] = 1;
+          rows = 0;
+        end
+        if (chan_source.beat_last[i]) begin
+          if (rows > 0) expected_short++;
+          job_open = 0;
+        end
       end
-      if (rows > 0 && subcarrier != current) begin
-        expected_index++;
-        rows = 0;
-      end
-      if (rows == 0) current = subcarrier;
-      rows++;
-      if (rows == cfg.nr) begin
-        if (loaded.exists(loaded_key(job, subcarrier))) expected_dup++;
-        loaded[loaded_key(job, subcarrier)] = 1;
-        rows = 0;
-      end
-      if (chan_source.beat_last[i]) begin
-        if (rows > 0) expected_short++;
-        job_open = 0;
-      end
-    end
-    if (job_open) $fatal(1, "lsd_tb: the channel stream ends inside a job");
+      if (job_open) $fatal(1, "lsd_tb: the channel stream of epoch %0d ends inside a job", e);
+      if (job + 1 != epochs[e].first_job + epochs[e].jobs)
+        $fatal(
+            1,
+            "lsd_tb: epoch %0d holds %0d channel jobs, meta.json says %0d",
+            e,
+            job + 1 - epochs[e].first_job,
+            epochs[e].jobs
+        );
 
-    vector_jobs = 0;
-    for (int v = 0; v < vec_source.beats(); v++) begin
-      int subcarrier = int'(vec_source.beat_user[v]);
-      if (subcarrier >= StoreDepth)
-        $fatal(1, "lsd_tb: vector %0d uses subcarrier %0d beyond STORE_DEPTH", v, subcarrier);
-      if (vector_jobs >= jobs.size())
-        $fatal(1, "lsd_tb: vector %0d belongs to a job without channels", v);
-      vector_job.push_back(vector_jobs);
-      if (!loaded.exists(loaded_key(vector_jobs, subcarrier))) expected_unloaded++;
-      if (vec_source.beat_last[v]) vector_jobs++;
+      for (
+          int v = epochs[e].first_vector; v < epochs[e].first_vector + epochs[e].vectors; v++
+      ) begin
+        int subcarrier = int'(vec_source.beat_user[v]);
+        if (subcarrier >= StoreDepth)
+          $fatal(1, "lsd_tb: vector %0d uses subcarrier %0d beyond STORE_DEPTH", v, subcarrier);
+        if (vector_jobs > job) $fatal(1, "lsd_tb: vector %0d belongs to a job without channels", v);
+        vector_job.push_back(vector_jobs);
+        if (!loaded.exists(loaded_key(vector_jobs, subcarrier))) expected_unloaded++;
+        if (vec_source.beat_last[v]) vector_jobs++;
+      end
+      if (vector_jobs != job + 1)
+        $fatal(
+            1,
+            "lsd_tb: epoch %0d ends with %0d channel jobs but %0d vector jobs",
+            e,
+            job + 1,
+            vector_jobs
+        );
+
+      // An interrupted epoch only counts what it took, so it must be free of errors
+      if (epochs[e].finish != "none"
+          && expected_short + expected_index + expected_dup + expected_unloaded != errors_before)
+        $fatal(1, "lsd_tb: epoch %0d is interrupted and must not hold framing or vector errors", e);
+      for (int j = epochs[e].first_job; j <= job; j++)
+      if (jobs[j].sync && epochs[e].finish != "none")
+        $fatal(1, "lsd_tb: job %0d waits for its banks in an interrupted epoch", j);
     end
-    if (vec_source.beats() > 0 && !vec_source.beat_last[vec_source.beats()-1])
-      $fatal(1, "lsd_tb: the vector stream ends inside a job");
-    if (vector_jobs != jobs.size())
-      $fatal(1, "lsd_tb: %0d channel jobs but %0d vector jobs", jobs.size(), vector_jobs);
   endtask
 
   // The model's figures and flags must agree with the derivation above
@@ -578,6 +703,7 @@ module lsd_tb;
       expect_meta($sformatf("jobs.%0d.p", j), jobs[j].p);
       expect_meta($sformatf("jobs.%0d.ii", j), jobs[j].ii);
       expect_meta($sformatf("jobs.%0d.l", j), jobs[j].l);
+      expect_meta($sformatf("jobs.%0d.epoch", j), jobs[j].epoch);
     end
     for (int v = 0; v < vec_source.beats(); v++) begin
       bit   is_loaded = loaded.exists(loaded_key(vector_job[v], int'(vec_source.beat_user[v])));
@@ -585,6 +711,12 @@ module lsd_tb;
       expect_meta($sformatf("vectors.%0d.job", v), vector_job[v]);
       expect_meta($sformatf("vectors.%0d.cfg_index", v), cfg.cfg_index);
       expect_meta($sformatf("vectors.%0d.l", v), cfg.l);
+      meta_int($sformatf("vectors.%0d.segment", v), value);
+      expected_segment.push_back(value);
+      meta_int($sformatf("vectors.%0d.accept0", v), value);
+      expected_offset[0].push_back(value);
+      meta_int($sformatf("vectors.%0d.accept1", v), value);
+      expected_offset[1].push_back(value);
       meta_bool($sformatf("vectors.%0d.loaded", v), flag);
       if (flag != is_loaded)
         fail($sformatf(
@@ -671,26 +803,21 @@ module lsd_tb;
     rst_n = 1'b1;
   endtask
 
-  task automatic configure();
-    logic [31:0] params;
-    params = {8'd0, 8'(TableEntries), 8'($clog2(StoreDepth)), 8'(NumCores)};
-    expect_register(RegId, 32'hFFFF_FFFF, IdValue, "ID");
-    expect_register(RegParams, 32'hFFFF_FFFF, params, "PARAMS");
-    expect_register(RegStatus, 32'h0000_0030, 32'h0, "STATUS after reset");
-    for (int i = 0; i < TableEntries; i++)
-      check_entry(i, CfgReset, $sformatf("entry %0d after reset", i));
-    foreach (apb_address[i]) write_register(apb_address[i], apb_data[i], !cfg_legal(apb_data[i]));
+  // Writes of one epoch, each written entry read back with its figures
+  logic [31:0] live_table[TableEntries];
 
-    // Interrupts stay masked until the end
-    write_register(RegIrqEnable, 32'h0, 1'b0);
-    irq_must_be_low = 1;
-
-    for (int i = 0; i < TableEntries; i++) begin
-      bit written = 0;
-      foreach (apb_address[a]) if (apb_address[a] == RegCfgBase + 12'(16 * i)) written = 1;
-      if (written) check_entry(i, cfg_table[i], $sformatf("entry %0d after configuration", i));
+  task automatic write_entries(input int e);
+    for (int i = epochs[e].first_write; i < epochs[e].first_write + epochs[e].writes; i++) begin
+      logic [3:0] entry = apb_address[i][7:4];
+      write_register(apb_address[i], apb_data[i], !cfg_legal(apb_data[i]));
+      if (cfg_legal(apb_data[i])) live_table[entry] = apb_data[i] & CfgMask;
     end
-    foreach (jobs[j]) begin
+    for (int i = epochs[e].first_write; i < epochs[e].first_write + epochs[e].writes; i++) begin
+      logic [3:0] entry = apb_address[i][7:4];
+      check_entry(int'(entry), live_table[entry], $sformatf("entry %0d after configuration", entry
+                  ));
+    end
+    for (int j = epochs[e].first_job; j < epochs[e].first_job + epochs[e].jobs; j++) begin
       logic [11:0] base = RegCfgBase + 12'(16 * jobs[j].cfg_index);
       string what = $sformatf("job %0d from meta.json", j);
       int value;
@@ -703,39 +830,77 @@ module lsd_tb;
     end
   endtask
 
+  task automatic configure();
+    logic [31:0] params;
+    params = {8'd0, 8'(TableEntries), 8'($clog2(StoreDepth)), 8'(NumCores)};
+    expect_register(RegId, 32'hFFFF_FFFF, IdValue, "ID");
+    expect_register(RegParams, 32'hFFFF_FFFF, params, "PARAMS");
+    expect_register(RegStatus, 32'h0000_003F, 32'h0, "STATUS after reset");
+    for (int i = 0; i < TableEntries; i++) begin
+      check_entry(i, CfgReset, $sformatf("entry %0d after reset", i));
+      live_table[i] = CfgReset;
+    end
+    write_entries(0);
+
+    // Interrupts stay masked until the end
+    write_register(RegIrqEnable, 32'h0, 1'b0);
+    irq_must_be_low = 1;
+  endtask
+
   // LLR stream, checked beat by beat as it arrives
-  task automatic check_beat(input int index);
+  task automatic check_beat(input int index, input int e);
     logic [255:0] data = llr_sink.beat_data[index];
     logic [10:0] user = llr_sink.beat_user[index];
     logic last = llr_sink.beat_last[index];
-    int entry = jobs[vector_job[index]].cfg_index;
-    int expected = expected_latency[index];
+    int local_number = index - epochs[e].llr_base;
+    int vector = epochs[e].first_vector + local_number;
+    int handshake = epochs[e].vec_base + local_number;
+    int entry;
+    int expected;
+    bit exact;
     longint accepted;
     longint latency;
     longint presented;
     string want;
     string got;
 
-    if (data !== expected_data[index] || user !== expected_user[index]
-        || last !== expected_last[index]) begin
-      want = beat_text(expected_data[index], expected_user[index], expected_last[index]);
-      got  = beat_text(data, user, last);
-      content_failures++;
-      fail($sformatf("vector=%0d expected %s got %s", index, want, got));
-    end
-
-    if (index >= vec_source.accepted()) begin
-      fail($sformatf("vector=%0d LLR beat taken before its vector was accepted", index));
+    if (local_number >= epochs[e].taken) begin
+      fail($sformatf(
+           "surplus LLR beat %s in epoch %0d, %0d expected",
+           beat_text(
+               data, user, last
+           ),
+           e,
+           epochs[e].taken
+           ));
       return;
     end
-    accepted  = longint'(vec_source.handshake_cycle[index]);
-    latency   = longint'(llr_sink.handshake_cycle[index]) - accepted;
+    entry = jobs[vector_job[vector]].cfg_index;
+    expected = expected_latency[vector];
+
+    if (data !== expected_data[vector] || user !== expected_user[vector]
+        || last !== expected_last[vector]) begin
+      want = beat_text(expected_data[vector], expected_user[vector], expected_last[vector]);
+      got  = beat_text(data, user, last);
+      content_failures++;
+      fail($sformatf("vector=%0d expected %s got %s", vector, want, got));
+    end
+
+    if (handshake >= vec_source.accepted()) begin
+      fail($sformatf("vector=%0d LLR beat taken before its vector was accepted", vector));
+      return;
+    end
+    accepted = longint'(vec_source.handshake_cycle[handshake]);
+    latency = longint'(llr_sink.handshake_cycle[index]) - accepted;
     presented = longint'(llr_sink.present_cycle[index]) - accepted;
-    if (!random_ready && latency != longint'(expected)) begin
+
+    // The beat held over a flush waited on tready, so only its earliest time is known
+    exact = !random_ready && !(epochs[e].finish == "flush" && local_number >= epochs[e].take);
+    if (exact && latency != longint'(expected)) begin
       latency_failures++;
       fail($sformatf(
            "vector=%0d latency expected %0d got %0d (accepted in cycle %0d)",
-           index,
+           vector,
            expected,
            latency,
            accepted
@@ -745,7 +910,7 @@ module lsd_tb;
       latency_failures++;
       fail($sformatf(
            "vector=%0d presented %0d cycles after acceptance, before L=%0d",
-           index,
+           vector,
            presented,
            expected
            ));
@@ -756,44 +921,93 @@ module lsd_tb;
       latency_max[entry]   = int'(latency);
       latency_count[entry] = 0;
     end
+    latency_word[entry] = jobs[vector_job[vector]].word;
+    if (!exact) return;
     if (int'(latency) < latency_min[entry]) latency_min[entry] = int'(latency);
     if (int'(latency) > latency_max[entry]) latency_max[entry] = int'(latency);
     latency_count[entry]++;
     beats_checked++;
   endtask
 
-  task automatic collect_llr();
-    int index = 0;
-    while (index < expected_data.size()) begin
+  task automatic collect_llr(input int e);
+    forever begin
       @(posedge clk);
-      while (index < llr_sink.received() && index < expected_data.size()) begin
-        check_beat(index);
-        index++;
+      while (llr_checked < llr_sink.received()) begin
+        check_beat(llr_checked, e);
+        llr_checked++;
       end
+      if (epoch_over) break;
+      if (epochs[e].finish == "none" && llr_checked - epochs[e].llr_base >= epochs[e].vectors)
+        break;
     end
   endtask
 
   // Acceptance times against the acceptance rule of the interface document. With tready held
   // high every cycle is an advance cycle, so the slot parities and conditions 2 to 5 can be
-  // checked in clock cycles. Under backpressure only condition 1 is checked.
-  task automatic check_acceptance();
+  // checked in clock cycles. After a stall of the output the slot parity is unknown, and under
+  // backpressure only condition 1 is checked. Vectors taken during a flush are not counted.
+  function automatic bit same_job_behind(input int v, input int n);
+    for (int back = 1; back <= 4 * NumCores && back <= n; back++)
+    if (jobs[vector_job[v-back]].word != jobs[vector_job[v]].word) return 0;
+    return vector_job[v] == vector_job[v-1];
+  endfunction
+
+  task automatic check_acceptance(input int e);
     int accept[$];
     int context_time[$];
     int slot_end[$];
-    for (int v = 0; v < vec_source.accepted(); v++) begin
+    int count = vec_source.accepted() - epochs[e].vec_base;
+    int segment_first = 0;
+    int segment_parity = 0;
+    bit exact = !random_ready && gap_percent == 0;
+    if (count > epochs[e].vectors) count = epochs[e].vectors;
+    for (int n = 0; n < count; n++) begin
+      int   v = epochs[e].first_vector + n;
+      int   handshake = epochs[e].vec_base + n;
       job_t cfg = jobs[vector_job[v]];
-      int   a = int'(vec_source.handshake_cycle[v]);
+      int   a = int'(vec_source.handshake_cycle[handshake]);
       int   t = a + cfg.nt + 6;
-      int   slot = (v / NumCores) % 2;
+      int   slot = (n / NumCores) % 2;
       int   s = t + 12 + ((t + 12 + slot) % 2);
+      if (epochs[e].flush_cycle >= 0 && longint'(a) >= epochs[e].flush_cycle) break;
       accept.push_back(a);
       context_time.push_back(t);
       slot_end.push_back(s + 2 * cfg.p);
-      if (v == 0) continue;
+      vectors_accepted++;
+
+      // Cycles that the model predicts after a job that waited for its banks
+      if (exact && expected_segment[v] >= 0) begin
+        int present = int'(vec_source.present_cycle[handshake]);
+        if (n == 0 || expected_segment[v] != expected_segment[v-1]) begin
+          segment_first  = a;
+          segment_parity = a % 2;
+          if (a != present)
+            fail($sformatf(
+                 "vector=%0d opens a job with its banks READY, presented in cycle %0d, accepted in %0d",
+                 v,
+                 present,
+                 a
+                 ));
+        end else begin
+          int want = segment_first + expected_offset[segment_parity][v];
+          int other = segment_first + expected_offset[1-segment_parity][v];
+          if (a != want && !(a == other && !epochs[e].parity_known))
+            fail($sformatf(
+                 "vector=%0d acceptance expected cycle %0d got %0d (segment opened in cycle %0d)",
+                 v,
+                 want,
+                 a,
+                 segment_first
+                 ));
+          else exact_accepts++;
+        end
+      end
+
+      if (n == 0) continue;
       begin
         job_t previous = jobs[vector_job[v-1]];
-        int   present = int'(vec_source.present_cycle[v]);
-        int   earliest = accept[v-1] + previous.ii;
+        int   present = int'(vec_source.present_cycle[handshake]);
+        int   earliest = accept[n-1] + previous.ii;
         if (a < earliest)
           fail($sformatf(
                "vector=%0d accepted in cycle %0d, condition 1 allows %0d at the earliest",
@@ -803,29 +1017,57 @@ module lsd_tb;
                ));
         if (random_ready) continue;
         if (present > earliest) earliest = present;
-        if (vector_job[v] == vector_job[v-1] && a != earliest)
+        // Only condition 1 binds once the vectors of the same core before it share the job
+        if (same_job_behind(v, n) && a != earliest)
           fail($sformatf(
                "vector=%0d accepted in cycle %0d, expected %0d within its job", v, a, earliest));
-        if (v >= 2 * NumCores && s < slot_end[v-2*NumCores])
+        if (!epochs[e].parity_known) continue;
+        if (n >= 2 * NumCores && s < slot_end[n-2*NumCores])
           fail($sformatf("vector=%0d accepted in cycle %0d breaks condition 2", v, a));
-        if (v >= 4 * NumCores && t < slot_end[v-4*NumCores])
+        if (n >= 4 * NumCores && t < slot_end[n-4*NumCores])
           fail($sformatf("vector=%0d accepted in cycle %0d breaks condition 3", v, a));
-        if (v >= NumCores
-            && t < context_time[v-NumCores] + (jobs[vector_job[v-NumCores]].s1 + 1) / 2)
+        if (n >= NumCores
+            && t < context_time[n-NumCores] + (jobs[vector_job[v-NumCores]].s1 + 1) / 2)
           fail($sformatf("vector=%0d accepted in cycle %0d breaks condition 4", v, a));
-        if (a + cfg.l < accept[v-1] + previous.l + cfg.nt)
+        if (a + cfg.l < accept[n-1] + previous.l + cfg.nt)
           fail($sformatf("vector=%0d accepted in cycle %0d breaks condition 5", v, a));
       end
+    end
+
+    // Steady-state rate over the second half of the epoch
+    if (exact && count >= 64) begin
+      int  first = count / 2;
+      real rate = real'(accept[count-1] - accept[first]) / real'(count - 1 - first);
+      $display(
+          "lsd_tb: epoch %0d accepts one vector every %0.3f cycles over vectors %0d to %0d, %0.2f million vectors per second at 400 MHz",
+          e, rate, first, count - 1, 400.0 / rate);
+      if (required_rate > 0 && rate != real'(required_rate))
+        fail($sformatf(
+             "epoch %0d throughput expected one vector every %0d cycles got %0.3f",
+             e,
+             required_rate,
+             rate
+             ));
+      measured_rate = rate;
     end
   endtask
 
   task automatic check_final_registers();
     logic [31:0] status;
+    int beats = 0;
+    int chan_jobs = 0;
+    int vec_jobs = 0;
     bit any_error = (expected_short + expected_index + expected_dup + expected_unloaded
                      + refused_writes) > 0;
-    expect_register(RegVecCount, 32'hFFFF_FFFF, expected_data.size(), "VEC_COUNT");
-    expect_register(RegChanJobs, 32'hFFFF_FFFF, jobs.size(), "CHAN_JOBS");
-    expect_register(RegVecJobs, 32'hFFFF_FFFF, jobs.size(), "VEC_JOBS");
+    for (int e = counted_from; e < epochs.size(); e++) begin
+      beats += epochs[e].taken;
+      chan_jobs += epochs[e].chan_jobs_done;
+      for (int n = 0; n < epochs[e].taken; n++)
+      if (expected_last[epochs[e].first_vector+n]) vec_jobs++;
+    end
+    expect_register(RegVecCount, 32'hFFFF_FFFF, beats, "VEC_COUNT");
+    expect_register(RegChanJobs, 32'hFFFF_FFFF, chan_jobs, "CHAN_JOBS");
+    expect_register(RegVecJobs, 32'hFFFF_FFFF, vec_jobs, "VEC_JOBS");
     expect_register(RegErrShort, 32'h0000_FFFF, expected_short, "ERR_SHORT");
     expect_register(RegErrIndex, 32'h0000_FFFF, expected_index, "ERR_INDEX");
     expect_register(RegErrDup, 32'h0000_FFFF, expected_dup, "ERR_DUP");
@@ -834,17 +1076,31 @@ module lsd_tb;
     read_register(RegStatus, status);
     if (status[5:4] != 2'b00)
       fail($sformatf("STATUS 0x%08h shows BUSY or FLUSHED at the end", status));
-    expect_register(RegIrqStatus, 32'h0000_0003, {30'd0, any_error, 1'b1}, "IRQ_STATUS");
+    expect_register(RegIrqStatus, 32'h0000_0003, {30'd0, any_error, vec_jobs > 0}, "IRQ_STATUS");
 
-    // irq follows IRQ_STATUS & IRQ_ENABLE
+    // irq follows IRQ_STATUS & IRQ_ENABLE, one source at a time
     irq_must_be_low = 0;
-    write_register(RegIrqEnable, 32'h3, 1'b0);
+    write_register(RegIrqEnable, 32'h2, 1'b0);
     repeat (2) @(posedge clk);
-    if (irq !== 1'b1) fail("irq low with IRQ_STATUS and IRQ_ENABLE set");
+    if (irq !== any_error)
+      fail($sformatf("irq %b with IRQ_ENABLE=ERROR, expected %b", irq, any_error));
+    write_register(RegIrqEnable, 32'h1, 1'b0);
+    repeat (2) @(posedge clk);
+    if (irq !== (vec_jobs > 0))
+      fail($sformatf("irq %b with IRQ_ENABLE=JOB_DONE, expected %b", irq, vec_jobs > 0));
+    write_register(RegIrqEnable, 32'h3, 1'b0);
     write_register(RegIrqStatus, 32'h3, 1'b0);
     repeat (2) @(posedge clk);
     if (irq !== 1'b0) fail("irq high after IRQ_STATUS was cleared");
     expect_register(RegIrqStatus, 32'h0000_0003, 32'h0, "IRQ_STATUS after clearing");
+
+    // Error counters clear on any write
+    if (any_error) begin
+      for (logic [11:0] address = RegErrShort; address <= RegErrApb; address += 12'h4) begin
+        write_register(address, 32'h0, 1'b0);
+        expect_register(address, 32'h0000_FFFF, 32'h0, "error counter after a write");
+      end
+    end
   endtask
 
   function automatic string progress();
@@ -865,7 +1121,8 @@ module lsd_tb;
     if (rst_n && cycle >= timeout)
       $fatal(
           1,
-          "FAIL case=%s seed=%0d timeout after %0d cycles, %s",
+          "FAIL test=%s case=%s seed=%0d timeout after %0d cycles, %s",
+          test_name,
           case_name,
           seed,
           timeout,
@@ -873,10 +1130,282 @@ module lsd_tb;
       );
   end
 
+  // Epoch control
+
+  task automatic read_status(output logic [31:0] status, output logic [31:0] bank0_job,
+                             output logic [31:0] bank1_job);
+    read_register(RegStatus, status);
+    read_register(RegBank0Job, bank0_job);
+    read_register(RegBank1Job, bank1_job);
+  endtask
+
+  // Holds the vectors of a job until everything before it has left and the banks of the job
+  // and of the next one are READY, so that the acceptance cycles follow from the rule alone
+  task automatic wait_for_banks(input int e, input int job);
+    int number = jobs[job].number;
+    bit pair = number + 1 < epochs[e].jobs;
+    int earlier = 0;
+    longint polls = 0;
+    logic [31:0] status;
+    logic [31:0] owner[2];
+    for (int v = epochs[e].first_vector; vector_job[v] < job; v++) earlier++;
+    while (llr_sink.received() < epochs[e].llr_base + earlier) @(posedge clk);
+    forever begin
+      bit ready;
+      read_status(status, owner[0], owner[1]);
+      ready = status[2*(number%2)+:2] == 2'd2 && owner[number%2][15:0] == 16'(number);
+      if (pair)
+        ready &= status[2*((number+1)%2)+:2] == 2'd2 && owner[(number+1)%2][15:0] == 16'(number + 1);
+      if (ready) break;
+      polls++;
+      if (polls == 2000) begin
+        fail($sformatf(
+             "job %0d (number %0d in epoch %0d) waits for its banks, STATUS 0x%08h BANK0_JOB %0d BANK1_JOB %0d",
+             job,
+             number,
+             e,
+             status,
+             owner[0][15:0],
+             owner[1][15:0]
+             ));
+        break;
+      end
+    end
+  endtask
+
+  task automatic drive_vectors(input int e);
+    int next = epochs[e].first_vector;
+    int stop = epochs[e].first_vector + epochs[e].vectors;
+    for (int j = epochs[e].first_job; j < epochs[e].first_job + epochs[e].jobs; j++) begin
+      int first = next;
+      if (!jobs[j].sync) continue;
+      while (first < stop && vector_job[first] < j) first++;
+      if (first > next) begin
+        vec_source.send_range(next, first - next);
+        if (vec_source.aborted) return;
+      end
+      wait_for_banks(e, j);
+      next = first;
+    end
+    if (stop > next) vec_source.send_range(next, stop - next);
+  endtask
+
+  // Bank states expected while the traffic of a flushed epoch is stalled
+  task automatic check_stalled_banks(input int e);
+    logic [31:0] status;
+    logic [31:0] owner[2];
+    int started = 0;
+    int complete = 0;
+    int vector_number = vec_source.accepted() - epochs[e].vec_base;
+    int active_job = jobs[vector_job[epochs[e].first_vector+vector_number]].number;
+    int begun = 0;
+    for (int i = epochs[e].first_chan; i < epochs[e].first_chan + epochs[e].chan_beats; i++) begin
+      if (i - epochs[e].first_chan >= chan_source.accepted() - epochs[e].chan_base) break;
+      if (i == epochs[e].first_chan || chan_source.beat_last[i-1]) started++;
+      if (chan_source.beat_last[i]) complete++;
+    end
+    for (int v = epochs[e].first_vector; v < epochs[e].first_vector + vector_number; v++)
+      if (jobs[vector_job[v]].number == active_job) begun++;
+    epochs[e].chan_jobs_done = complete;
+    read_status(status, owner[0], owner[1]);
+    for (int bank = 0; bank < 2; bank++) begin
+      int owner_job = -1;
+      logic [1:0] state = 2'd0;
+      for (int j = 0; j < started; j++) if (j % 2 == bank) owner_job = j;
+      if (owner_job >= 0 && owner_job >= active_job) begin
+        if (owner_job >= complete) state = 2'd1;
+        else if (owner_job == active_job && begun > 0) state = 2'd3;
+        else state = 2'd2;
+      end
+      if (status[2*bank+:2] != state)
+        fail($sformatf(
+             "bank %0d state before the flush expected %0d got %0d (STATUS 0x%08h)",
+             bank,
+             state,
+             status[2*bank+:2],
+             status
+             ));
+      if (state != 2'd0 && owner[bank][15:0] != 16'(owner_job))
+        fail($sformatf(
+             "BANK%0d_JOB before the flush expected %0d got %0d", bank, owner_job, owner[bank][15:0]
+             ));
+    end
+  endtask
+
+  // Flush with a beat stalled on every stream: the sink holds tready low after its share of
+  // beats, which in turn stops the vector input, and the channel input waits for a bank
+  task automatic flush_epoch(input int e);
+    logic [31:0] status;
+    int polls = 0;
+    while (!(llr_sink.received() == epochs[e].llr_base + epochs[e].take && m_axis_llr_tvalid
+             && vec_source.stalled_cycles() >= 150 && chan_source.stalled_cycles() >= 150)) begin
+      @(posedge clk);
+      if (vec_source.accepted() - epochs[e].vec_base >= epochs[e].vectors) begin
+        fail("flush: every vector was accepted before the streams stalled");
+        break;
+      end
+    end
+    if (!vec_source.presenting || !chan_source.presenting || !m_axis_llr_tvalid)
+      fail($sformatf(
+           "flush: not every stream was stalled (vector %b, channel %b, LLR %b)",
+           vec_source.presenting,
+           chan_source.presenting,
+           m_axis_llr_tvalid
+           ));
+    check_stalled_banks(e);
+
+    vec_source.abort_request  = 1;
+    chan_source.abort_request = 1;
+    write_register(RegCtrl, 32'h1, 1'b0);
+    epochs[e].flush_cycle = longint'(cycle) - 1;
+
+    // Inputs are ready from the cycle after the write, the LLR beat stays presented
+    repeat (32) begin
+      @(posedge clk);
+      if (s_axis_chan_tready !== 1'b1 || s_axis_vec_tready !== 1'b1)
+        fail($sformatf(
+             "flush: input tready low in cycle %0d (channel %b, vector %b)",
+             cycle,
+             s_axis_chan_tready,
+             s_axis_vec_tready
+             ));
+      if (m_axis_llr_tvalid !== 1'b1)
+        fail($sformatf("flush: the presented LLR beat was withdrawn in cycle %0d", cycle));
+    end
+    if (vec_source.presenting || chan_source.presenting)
+      fail("flush: a stalled input beat was not taken");
+
+    // The held beat goes out, then nothing more
+    llr_sink.stop_after = -1;
+    repeat (4 * max_latency + 256) @(posedge clk);
+    if (llr_sink.received() != epochs[e].llr_base + epochs[e].taken)
+      fail($sformatf(
+           "flush: %0d LLR beats of the flushed epoch taken, expected %0d",
+           llr_sink.received() - epochs[e].llr_base,
+           epochs[e].taken
+           ));
+    forever begin
+      read_register(RegStatus, status);
+      if (status[5] || polls == 1000) break;
+      polls++;
+    end
+    if (status[5:0] != 6'b10_0000)
+      fail($sformatf("flush: STATUS 0x%08h, expected FLUSHED with both banks FREE", status));
+    write_register(RegCtrl, 32'h0, 1'b0);
+    expect_register(RegStatus, 32'h0000_0020, 32'h0, "FLUSHED after FLUSH is cleared");
+    epoch_over = 1;
+  endtask
+
+  // Reset in mid-traffic, asserted between clock edges
+  task automatic reset_epoch(input int e);
+    while (llr_sink.received() < epochs[e].llr_base + epochs[e].take) @(posedge clk);
+    if (vec_source.accepted() - epochs[e].vec_base >= epochs[e].vectors)
+      fail("reset: every vector was already accepted, so the reset is not in mid-traffic");
+    @(posedge clk);
+    #600ps;
+    rst_n = 1'b0;
+    epochs[e].chan_jobs_done = 0;
+    repeat (6) begin
+      @(posedge clk);
+      check_reset_outputs();
+    end
+    epoch_over = 1;
+  endtask
+
+  task automatic check_reset_outputs();
+    if (s_axis_chan_tready !== 1'b0 || s_axis_vec_tready !== 1'b0 || m_axis_llr_tvalid !== 1'b0
+        || pready !== 1'b0 || irq !== 1'b0)
+      fail($sformatf(
+           "output high in reset: chan_tready=%b vec_tready=%b llr_tvalid=%b pready=%b irq=%b",
+           s_axis_chan_tready,
+           s_axis_vec_tready,
+           m_axis_llr_tvalid,
+           pready,
+           irq
+           ));
+  endtask
+
+  // Release after a mid-run reset, with an APB read and both inputs waiting for it
+  task automatic release_with_traffic();
+    logic [31:0] data;
+    logic error;
+    int ready_in_reset;
+    int waits;
+    fork
+      begin
+        repeat (2) begin
+          @(posedge clk);
+          check_reset_outputs();
+        end
+        #100ps;
+        rst_n = 1'b1;
+      end
+      begin
+        apb.read_across_reset(RegId, data, error, ready_in_reset, waits);
+        if (ready_in_reset != 0) fail($sformatf("pready high in %0d reset cycles", ready_in_reset));
+        if (data !== IdValue || error !== 1'b0 || waits != 0)
+          fail($sformatf(
+               "APB read of ID right after reset gave 0x%08h pslverr=%b with %0d waits",
+               data,
+               error,
+               waits
+               ));
+        for (int i = 0; i < TableEntries; i++) begin
+          check_entry(i, CfgReset, $sformatf("entry %0d after the second reset", i));
+          live_table[i] = CfgReset;
+        end
+      end
+    join
+  endtask
+
+  task automatic run_epoch(input int e);
+    bit after_reset = e > 0 && epochs[e-1].finish == "reset";
+    epoch_over = 0;
+    epochs[e].chan_base = chan_source.accepted();
+    epochs[e].vec_base = vec_source.accepted();
+    epochs[e].llr_base = llr_sink.received();
+    epochs[e].parity_known = !llr_sink.stalled;
+    if (e > 0 && !after_reset) write_entries(e);
+    if (epochs[e].finish == "flush") llr_sink.stop_after = epochs[e].llr_base + epochs[e].take;
+    $display("lsd_tb: epoch %0d starts in cycle %0d, ends with %s", e, cycle, epochs[e].finish);
+
+    fork
+      chan_source.send_range(epochs[e].first_chan, epochs[e].chan_beats);
+      drive_vectors(e);
+      collect_llr(e);
+      if (after_reset) release_with_traffic();
+      if (epochs[e].finish == "flush") flush_epoch(e);
+      if (epochs[e].finish == "reset") reset_epoch(e);
+    join
+
+    if (after_reset && chan_source.handshake_cycle[epochs[e].chan_base] != 0)
+      fail($sformatf(
+           "the first channel beat after reset was taken in cycle %0d, not 0",
+           chan_source.handshake_cycle[epochs[e].chan_base]
+           ));
+    if (epochs[e].finish == "none") begin
+      if (chan_source.aborted || vec_source.aborted) fail($sformatf("epoch %0d stopped early", e));
+      repeat (4 * max_latency + 256) @(posedge clk);
+      while (llr_checked < llr_sink.received()) begin
+        check_beat(llr_checked, e);
+        llr_checked++;
+      end
+      if (llr_sink.received() - epochs[e].llr_base != epochs[e].vectors)
+        fail($sformatf(
+             "epoch %0d expected %0d LLR beats got %0d",
+             e,
+             epochs[e].vectors,
+             llr_sink.received() - epochs[e].llr_base
+             ));
+    end
+    check_acceptance(e);
+  endtask
+
   // Test sequence
+  int max_latency = 0;
+
   initial begin : main
     automatic string ready_mode = "high";
-    automatic int max_latency = 0;
     automatic string summary = "";
 
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "lsd_tb: +case=<dir> is required");
@@ -887,10 +1416,13 @@ module lsd_tb;
         break;
       end
     end
+    test_name = case_name;
+    void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("tready=%s", ready_mode));
     void'($value$plusargs("gaps=%d", gap_percent));
     void'($value$plusargs("timeout=%d", timeout));
+    void'($value$plusargs("rate=%d", required_rate));
     if (ready_mode == "random") random_ready = 1;
     else if (ready_mode != "high") $fatal(1, "lsd_tb: +tready must be high or random");
     if (gap_percent < 0 || gap_percent > 90) $fatal(1, "lsd_tb: +gaps must be 0 to 90");
@@ -900,11 +1432,16 @@ module lsd_tb;
     vec_source.load({case_dir, "/vec.txt"});
     read_expected({case_dir, "/llr.txt"});
     read_meta({case_dir, "/meta.json"});
+    read_epochs();
     derive_jobs();
     check_case();
     foreach (jobs[j]) if (jobs[j].l > max_latency) max_latency = jobs[j].l;
-    $display("lsd_tb: case %s, %0d register writes, %0d jobs, %0d channel beats, %0d vectors",
-             case_name, apb_address.size(), jobs.size(), chan_source.beats(), vec_source.beats());
+    if (epochs.size() > 1 && (random_ready || gap_percent > 0))
+      $fatal(1, "lsd_tb: flush and reset cases run with tready high and without gaps");
+    $display(
+        "lsd_tb: case %s, %0d register writes, %0d jobs in %0d epochs, %0d channel beats, %0d vectors",
+        case_name, apb_address.size(), jobs.size(), epochs.size(), chan_source.beats(),
+        vec_source.beats());
 
     chan_source.set_gaps(gap_percent, seed);
     vec_source.set_gaps(gap_percent, seed + 1);
@@ -912,26 +1449,17 @@ module lsd_tb;
 
     reset_design();
     configure();
+    for (int e = 0; e < epochs.size(); e++) run_epoch(e);
 
-    fork
-      chan_source.send();
-      vec_source.send();
-      collect_llr();
-    join
-
-    // Late or surplus beats
-    repeat (4 * max_latency + 256) @(posedge clk);
-    if (llr_sink.received() != expected_data.size())
-      fail($sformatf("expected %0d LLR beats got %0d", expected_data.size(), llr_sink.received()));
-
-    check_acceptance();
     check_final_registers();
     if (apb.wait_cycles != 0)
       fail($sformatf(
            "%0d APB wait states, every access must complete in two cycles", apb.wait_cycles));
+    if (required_rate > 0 && measured_rate == 0.0)
+      fail("no throughput was measured, the case needs 64 or more vectors in an epoch");
 
     foreach (latency_count[entry]) begin
-      automatic job_t  cfg = figures(entry, cfg_table[entry]);
+      automatic job_t  cfg = figures(entry, latency_word[entry]);
       automatic string figures_text = $sformatf("P=%0d II=%0d L=%0d", cfg.p, cfg.ii, cfg.l);
       summary = {
         summary,
@@ -946,9 +1474,12 @@ module lsd_tb;
         )
       };
     end
-    $display("lsd_tb: %s case=%s seed=%0d tready=%s gaps=%0d%%", (failures == 0) ? "PASS" : "FAIL",
-             case_name, seed, ready_mode, gap_percent);
+    $display("lsd_tb: %s test=%s case=%s seed=%0d tready=%s gaps=%0d%%",
+             (failures == 0) ? "PASS" : "FAIL", test_name, case_name, seed, ready_mode,
+             gap_percent);
     $display("lsd_tb: %s, cycles %0d", progress(), cycle);
+    $display("lsd_tb: %0d acceptances checked, %0d of them against the model's cycle",
+             vectors_accepted, exact_accepts);
     $display("lsd_tb: failures %0d (content %0d, latency %0d, other %0d)", failures,
              content_failures, latency_failures, failures - content_failures - latency_failures);
     $display("lsd_tb: measured latency per configuration:%s", summary);

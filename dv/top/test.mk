@@ -34,7 +34,8 @@ top-sim:
 	@mkdir -p $(BUILD)/cases
 	flock $(BUILD)/cases/.lock $(MAKE) --no-print-directory $(BUILD)/cases/$(TOP_CASE)/meta.json
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
-	  +case=$(BUILD)/cases/$(TOP_CASE) +seed=$(TOP_SEED) +timeout=$(TOP_TIMEOUT) $(TOP_ARGS)
+	  +case=$(BUILD)/cases/$(TOP_CASE) +seed=$(TOP_SEED) +timeout=$(TOP_TIMEOUT) \
+	  +test=$(or $(TOP_TEST),$(TOP_CASE)) $(TOP_ARGS)
 
 # Tests
 TESTS += top_2x2_16qam
@@ -67,3 +68,24 @@ TESTS += top_small_mixed_gaps
 test-top_small_mixed_gaps:
 	@dv/scripts/run_test.sh top_small_mixed_gaps $(MAKE) --no-print-directory top-sim \
 	  TOP_CASE=top_small_mixed TOP_SEED=3 TOP_ARGS="+tready=high +gaps=25"
+
+# One top-level test per case, tready high
+define top_test
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1):
+	@dv/scripts/run_test.sh $(1) $$(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=$(1) TOP_TEST=$(1) TOP_SEED=1 TOP_ARGS="+tready=high $(2)"
+endef
+
+$(eval $(call top_test,top_configs))
+$(eval $(call top_test,top_cfg_change))
+$(eval $(call top_test,top_one_vector_jobs))
+$(eval $(call top_test,top_small_large))
+# The requirement is one 4x4 256-QAM K = 10 vector every 9 cycles
+$(eval $(call top_test,top_throughput,+rate=9 +timeout=80000))
+$(eval $(call top_test,top_corners))
+$(eval $(call top_test,top_errors))
+$(eval $(call top_test,top_error_short))
+$(eval $(call top_test,top_flush))
+$(eval $(call top_test,top_reset))
