@@ -174,7 +174,8 @@ ACTIVE for its job, no flush is active, and the following hold against earlier v
    consecutive vectors never overlap and beats leave in order.
 
 Each time is computed with the configuration of the vector it belongs to. Within a job only
-condition 1 binds. After a configuration change the others may hold the input for a number of
+condition 1 binds once the job's first ``4 NUM_CORES`` vectors are accepted, because until then an
+earlier job's vector can still hold a slot or a context buffer. After a configuration change the others may hold the input for a number of
 cycles that depends only on the two configurations and the acceptance times. ``s_axis_vec_tready``
 does not depend on ``tvalid`` or on the beat's contents.
 
