@@ -11,7 +11,7 @@ $(addprefix mutants-,$(MUTANT_UNITS)): mutants-%:
 	$(MUTANT_RUN) --unit $*
 
 # Units whose rows are all killed run in the regression, one entry per unit
-MUTANT_TESTS := jobs vecpath merge backend
+MUTANT_TESTS := jobs vecpath core merge backend
 
 TESTS += $(addprefix mutants_,$(MUTANT_TESTS))
 

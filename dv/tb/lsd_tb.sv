@@ -81,16 +81,18 @@ module lsd_tb;
   /* verilator lint_on SYNCASYNCNET */
   logic [63:0] cycle;
 
-  // The reset falls just after time zero, so that every asynchronous reset sees an edge whatever
-  // value the simulator gave rst_n at start-up
+  // rst_n starts high and reset_design lowers it a little later, so that every asynchronous reset
+  // sees a falling edge whatever value the simulator gave rst_n at start-up
   initial begin
     clk   = 1'b0;
     rst_n = 1'b1;
-    #10ps;
-    rst_n = 1'b0;
   end
 
-  always #1.25 clk = ~clk;
+  // The clock starts after the reset has fallen, so no clock edge races the reset edge
+  initial begin
+    #2ns;
+    forever #1.25 clk = ~clk;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cycle <= '0;
@@ -784,6 +786,7 @@ module lsd_tb;
 
   // Reset: every ready, valid and irq output must stay low while rst_n is low
   task automatic reset_design();
+    #1ns;
     rst_n = 1'b0;
     @(posedge clk);
     repeat (8) begin
