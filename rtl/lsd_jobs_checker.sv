@@ -118,7 +118,7 @@ module lsd_jobs_checker
   assert property (penable |-> psel);
 
   a_apb_stable_in_access :
-  assert property (apb_setup_past_q && penable |-> apb_request == apb_request_past_q);
+  assert property (apb_setup_past_q && penable |-> apb_request === apb_request_past_q);
 
   // Table entries stay legal
   for (genvar entry = 0; entry < NUM_CFG; entry++) begin : g_cfg
