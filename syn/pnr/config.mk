@@ -1,0 +1,37 @@
+# Llandeilo-SD layout on ASAP7, shared by every top and unit
+# DESIGN_NAME, DESIGN_NICKNAME and SYNTH_NETLIST_FILES are given per run.
+PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export SDC_FILE = $(PNR_CONFIG_DIR)/lsd_pnr.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Channel store macros
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+# A unit alone has thousands of ports (lsd_dispatch has 17,009), so its die is
+# sized for pins on every track of two layers each way rather than for its cells.
+export CORE_UTILIZATION = 50
+ifeq ($(DESIGN_NAME),lsd_dispatch)
+  export CORE_UTILIZATION = 25
+endif
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
+
+# Reset timing and per-corner reports
+export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/corner_report.tcl

@@ -1,0 +1,57 @@
+# Slack per corner, area, cells and routed nets for the results table
+
+set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set worst [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
+      -sort_by_slack]
+    if { [llength $worst] == 0 } {
+      error "no $check path at corner $corner"
+    }
+    set worst_slack [get_property [lindex $worst 0] slack]
+    set failing [find_timing_paths -path_delay $delay -corner $corner -slack_max 0 \
+      -group_path_count 1000000 -endpoint_path_count 1]
+    set tns 0.0
+    foreach path $failing {
+      set tns [expr { $tns + [get_property $path slack] }]
+    }
+    puts $report [format "slack %s %s worst %.1f tns %.1f failing %d" \
+      $corner $check $worst_slack $tns [llength $failing]]
+    report_checks -path_delay $delay -corner $corner -group_path_count 5 \
+      -fields {slew cap fanout} > $::env(REPORTS_DIR)/6_${corner}_${check}.rpt
+  }
+}
+
+# Nets that connect two or more pins, and how many of them have wires
+set block [ord::get_db_block]
+set connected 0
+set routed 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr connected
+  if { [$net getWire] ne "NULL" } {
+    incr routed
+  }
+}
+puts $report "nets $connected routed $routed"
+
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isFiller] || [$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP_PRE ENDCAP_POST ENDCAP} } {
+    continue
+  }
+  incr cells
+  set area [expr { $area + [$master getWidth] * [$master getHeight] }]
+}
+set dbu [$block getDbUnitsPerMicron]
+puts $report [format "cells %d area %.1f" $cells [expr { $area / $dbu / $dbu }]]
+
+close $report

@@ -1,0 +1,2 @@
+# Placement buffers the reset, and from there on it is timed like data
+unset_path_exceptions -from [get_ports rst_n]
