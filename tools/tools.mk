@@ -86,3 +86,4 @@ test-top_2x2_16qam_second_sim:
 	@dv/scripts/run_test.sh top_2x2_16qam_second_sim $(POPPY) sim -f $(RTL_F) -f rtl/lsd_checkers.f \
 	  -f dv/tb/lsd_tb.f --top lsd_tb --seed 1 +case=$(BUILD)/cases/top_2x2_16qam +tready=high \
 	  +seed=1 +timeout=200000
+include tools/pnr.mk

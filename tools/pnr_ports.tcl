@@ -1,0 +1,2 @@
+# Router hook: the virtual port clock follows the latency of the tree
+align_virtual_clocks -follow
