@@ -18,8 +18,9 @@ foreach corner $::env(CORNERS) {
     }
     puts $report [format "slack %s %s worst %.1f tns %.1f failing %d" \
       $corner $check $worst_slack $tns [llength $failing]]
-    report_checks -path_delay $delay -corner $corner -group_path_count 5 \
-      -fields {slew cap fanout} > $::env(REPORTS_DIR)/6_${corner}_${check}.rpt
+    report_checks -path_delay $delay -corner $corner -group_path_count 5 -sort_by_slack \
+      -format full_clock_expanded -fields {slew cap fanout} \
+      > $::env(REPORTS_DIR)/6_${corner}_${check}.rpt
   }
 }
 
