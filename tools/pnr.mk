@@ -9,9 +9,6 @@ PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 # The release set: the reduced top and the four units
 PNR_RUNS ?= lsd_top_1 lsd_core lsd_qr lsd_backend lsd_dispatch
 
-# The router keeps the virtual port clock of the SDC at the latency of the tree
-PNR_FLOW_OPTIONS := PRE_GLOBAL_PLACE_SKIP_IO_TCL=$(CURDIR)/tools/pnr_ports.tcl
-
 # One layout: $(call pnr_run,name,top)
 define pnr_run
 	@test -x "$$(command -v $(LAYPNR))" || { echo "layout: router '$(LAYPNR)' not found"; exit 1; }
@@ -22,7 +19,7 @@ define pnr_run
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(2) DESIGN_NICKNAME=$(1) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(1)/$(2).v \
-	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) $(PNR_FLOW_OPTIONS) finish 2>&1 | tee runs/$(1)/flow.log
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) finish 2>&1 | tee runs/$(1)/flow.log
 	@cat $(PNR_WORK)/runs/$(1)/runtime.txt
 endef
 
