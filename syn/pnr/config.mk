@@ -22,7 +22,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # sized for pins on every track of two layers each way rather than for its cells.
 export CORE_UTILIZATION = 50
 ifeq ($(DESIGN_NAME),lsd_dispatch)
-  export CORE_UTILIZATION = 25
+  export CORE_UTILIZATION = 15
 endif
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
