@@ -5,17 +5,17 @@
 module lsd_backend
   import lsd_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            advance,
-    input  logic                            flush,
-    input  logic                            be_valid,
-    input  lsd_cand_list_t                  be_list,
-    input  lsd_side_t                       be_side,
-    output logic                            beat_valid,
-    output logic           [AXIS_OUT_W-1:0] beat_llr,
-    output logic           [LLR_USER_W-1:0] beat_user,
-    output logic                            beat_last
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic           [BACKEND_LEAVES-1:0] advance,
+    input  logic                                flush,
+    input  logic                                be_valid,
+    input  lsd_cand_list_t                      be_list,
+    input  lsd_side_t                           be_side,
+    output logic                                beat_valid,
+    output logic           [    AXIS_OUT_W-1:0] beat_llr,
+    output logic           [    LLR_USER_W-1:0] beat_user,
+    output logic                                beat_last
 );
 
   // Trace-back
@@ -28,7 +28,7 @@ module lsd_backend
   lsd_traceback u_traceback (
       .clk                (clk),
       .rst_n              (rst_n),
-      .advance            (advance),
+      .advance            (advance[BACKEND_LEAF_TRACEBACK]),
       .flush              (flush),
       .be_trace_valid_s0  (be_valid),
       .be_trace_list_s0   (be_list),
@@ -44,7 +44,7 @@ module lsd_backend
   lsd_llr u_llr (
       .clk                (clk),
       .rst_n              (rst_n),
-      .advance            (advance),
+      .advance            (advance[BACKEND_LEAF_LLR]),
       .flush              (flush),
       .trace_llr_valid_s3 (trace_llr_valid_s3),
       .trace_llr_side_s3  (trace_llr_side_s3),

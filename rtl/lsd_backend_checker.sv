@@ -143,7 +143,7 @@ endmodule
 bind lsd_backend lsd_backend_checker u_checker (
     .clk                (clk),
     .rst_n              (rst_n),
-    .advance            (advance),
+    .advance            (advance[BACKEND_LEAF_LLR]),
     .flush              (flush),
     .be_valid           (be_valid),
     .be_nt              (be_side.nt),

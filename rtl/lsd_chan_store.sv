@@ -12,7 +12,7 @@ module lsd_chan_store
 ) (
     input logic clk,
     input logic rst_n,
-    input logic advance,
+    input logic [STORE_LEAVES-1:0] advance,
     input logic flush,
 
     // Writes from the QR unit

@@ -6,6 +6,7 @@ rtl/lsd_chan_store_checker.sv
 rtl/lsd_rotate_checker.sv
 rtl/lsd_vecpath_checker.sv
 rtl/lsd_outbuf_checker.sv
+rtl/lsd_advance_tree_checker.sv
 rtl/lsd_root_checker.sv
 rtl/lsd_merge_checker.sv
 rtl/lsd_core_checker.sv

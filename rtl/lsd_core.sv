@@ -8,7 +8,7 @@ module lsd_core
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    input  logic                                    advance,
+    input  logic           [       CORE_LEAVES-1:0] advance,
     input  logic                                    flush,
     input  logic                                    phase,
     input  logic                                    ctx_valid,
@@ -81,7 +81,7 @@ module lsd_core
 
   always_ff @(posedge clk) begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (advance && ctx_write[s]) buffer_q[s][ctx_write_buffer[s]] <= ctx_entry;
+      if (advance[CORE_LEAF_SLOTS] && ctx_write[s]) buffer_q[s][ctx_write_buffer[s]] <= ctx_entry;
     end
   end
 
@@ -95,11 +95,11 @@ module lsd_core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) root_start_valid <= 1'b0;
     else if (flush) root_start_valid <= 1'b0;
-    else if (advance) root_start_valid <= ctx_valid;
+    else if (advance[CORE_LEAF_ROOT]) root_start_valid <= ctx_valid;
   end
 
   always_ff @(posedge clk) begin
-    if (advance && ctx_valid) begin
+    if (advance[CORE_LEAF_ROOT] && ctx_valid) begin
       root_start_slot   <= ctx_slot;
       root_start_buffer <= ctx_write_buffer[ctx_slot];
     end
@@ -117,7 +117,7 @@ module lsd_core
   lsd_root root (
       .clk(clk),
       .rst_n(rst_n),
-      .advance(advance),
+      .advance(advance[CORE_LEAF_ROOT]),
       .flush(flush),
       .start_valid(root_start_valid),
       .start_slot(root_start_slot),
@@ -138,7 +138,7 @@ module lsd_core
 
   always_ff @(posedge clk) begin
     for (int unsigned n = 0; n < 2; n++) begin
-      if (advance && root_wr_valid[n] && !flush) begin
+      if (advance[CORE_LEAF_ROOT] && root_wr_valid[n] && !flush) begin
         root_list_q[root_wr_slot][root_wr_buffer][root_wr_rank[n]] <= root_wr_entry[n];
       end
     end
@@ -192,7 +192,7 @@ module lsd_core
     ) ctrl (
         .clk(clk),
         .rst_n(rst_n),
-        .advance(advance),
+        .advance(advance[CORE_LEAF_SLOTS]),
         .flush(flush),
         .phase(phase),
         .ctx_write(ctx_write[s]),
@@ -307,11 +307,11 @@ module lsd_core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sel_valid <= 1'b0;
     else if (flush) sel_valid <= 1'b0;
-    else if (advance) sel_valid <= select_issue;
+    else if (advance[CORE_LEAF_METRIC]) sel_valid <= select_issue;
   end
 
   always_ff @(posedge clk) begin
-    if (advance && select_issue) begin
+    if (advance[CORE_LEAF_METRIC] && select_issue) begin
       sel_tag <= select_tag;
       sel_parent <= select_parent;
       sel_level <= select_level;
@@ -340,7 +340,7 @@ module lsd_core
   ) metric (
       .clk(clk),
       .rst_n(rst_n),
-      .advance(advance),
+      .advance(advance[CORE_LEAF_METRIC]),
       .flush(flush),
       .sel_valid(sel_valid),
       .sel_tag(sel_tag),
@@ -375,7 +375,7 @@ module lsd_core
   ) merge (
       .clk(clk),
       .rst_n(rst_n),
-      .advance(advance),
+      .advance(advance[CORE_LEAF_MERGE]),
       .cmp_valid(add_valid),
       .cmp_tag(add_tag),
       .cmp_list(list_q[add_tag.slot]),
@@ -394,12 +394,12 @@ module lsd_core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mrg_live <= 1'b0;
     else if (flush) mrg_live <= 1'b0;
-    else if (advance) mrg_live <= add_valid;
+    else if (advance[CORE_LEAF_MERGE]) mrg_live <= add_valid;
   end
 
   logic list_write;
 
-  assign list_write = advance && mrg_valid && mrg_live && !flush;
+  assign list_write = advance[CORE_LEAF_LISTS] && mrg_valid && mrg_live && !flush;
 
   always_ff @(posedge clk) begin
     if (list_write) begin
@@ -422,7 +422,7 @@ module lsd_core
     end else if (flush) begin
       store_pending <= '0;
       store_valid   <= '0;
-    end else if (advance) begin
+    end else if (advance[CORE_LEAF_STORE]) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
         store_pending[s] <= list_write && mrg_tag.last_vector && (mrg_tag.slot == 1'(s));
         if (store_pending[s]) store_valid[s] <= 1'b1;
@@ -432,7 +432,7 @@ module lsd_core
 
   always_ff @(posedge clk) begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (advance && store_pending[s]) begin
+      if (advance[CORE_LEAF_STORE] && store_pending[s]) begin
         store_count[s] <= list_count_q[s];
         for (int unsigned r = 0; r < MAX_K; r++) begin
           store_cand[s][r].ped   <= list_q[s][r].ped;

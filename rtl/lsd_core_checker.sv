@@ -312,7 +312,7 @@ endmodule
 bind lsd_core lsd_core_checker core_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .advance(advance),
+    .advance(advance[CORE_LEAF_SLOTS]),
     .flush(flush),
     .phase(phase),
     .ctx_valid(ctx_valid),

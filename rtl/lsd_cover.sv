@@ -148,7 +148,7 @@ endmodule
 bind lsd_top lsd_cover u_cover (
     .clk              (clk),
     .rst_n            (rst_n),
-    .advance          (advance),
+    .advance          (store_advance[0]),
     .flush            (regs_flush),
     .store_rd_valid   (store_rd_valid),
     .err_unloaded     (vec_err_unloaded),
@@ -160,7 +160,7 @@ bind lsd_top lsd_cover u_cover (
 bind lsd_dispatch lsd_dispatch_cover u_dispatch_cover (
     .clk(clk),
     .rst_n(rst_n),
-    .presented(s_axis_vec_tvalid && advance && vec_bank_ok && !flush),
+    .presented(s_axis_vec_tvalid && advance[DISPATCH_LEAF_ACCEPT] && vec_bank_ok && !flush),
     .rule_met({
       beat_left_q <= sched.beat_slack,
       root_left_q[NUM_CORES-1] <= nt_wide + TIME_W'(CORE_MARGIN),

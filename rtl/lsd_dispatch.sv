@@ -15,7 +15,7 @@ module lsd_dispatch
 ) (
     input logic clk,
     input logic rst_n,
-    input logic advance,
+    input logic [DISPATCH_LEAVES-1:0] advance,
     input logic flush,
 
     // Vector stream
@@ -231,7 +231,7 @@ module lsd_dispatch
       (root_left_q[NUM_CORES-1] <= nt_wide + TIME_W'(CORE_MARGIN)) &&
       (beat_left_q <= sched.beat_slack);
 
-  assign ready = advance && vec_bank_ok && !flush && rule_ok;
+  assign ready = advance[DISPATCH_LEAF_ACCEPT] && vec_bank_ok && !flush && rule_ok;
   assign accept = ready && s_axis_vec_tvalid;
 
   assign s_axis_vec_tready = flush || ready;
@@ -246,7 +246,7 @@ module lsd_dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_q <= '0;
-    end else if (advance) begin
+    end else if (advance[DISPATCH_LEAF_ACCEPT]) begin
       time_q <= time_q + 1'b1;
     end
   end
@@ -265,7 +265,7 @@ module lsd_dispatch
       beat_left_q <= '0;
       slot_left_q <= '0;
       root_left_q <= '0;
-    end else if (advance) begin
+    end else if (advance[DISPATCH_LEAF_ACCEPT]) begin
       if (accept) begin
         ii_left_q <= sched.ii_left;
         beat_left_q <= sched.beat_left;
@@ -328,13 +328,13 @@ module lsd_dispatch
       stage_valid_q <= '0;
     end else if (flush) begin
       stage_valid_q <= '0;
-    end else if (advance) begin
+    end else if (advance[DISPATCH_LEAF_ACCEPT]) begin
       stage_valid_q <= {stage_valid_q[NUM_STAGES-2:0], accept};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[DISPATCH_LEAF_ACCEPT]) begin
       if (accept) begin
         stage_q[0] <= accept_stage;
       end
@@ -384,13 +384,13 @@ module lsd_dispatch
       release_q <= 1'b0;
       err_unloaded_q <= 1'b0;
     end else begin
-      release_q <= advance && !flush && rot_in_valid && read_stage.last;
-      err_unloaded_q <= advance && !flush && rot_in_valid && !store_loaded;
+      release_q <= advance[DISPATCH_LEAF_ACCEPT] && !flush && rot_in_valid && read_stage.last;
+      err_unloaded_q <= advance[DISPATCH_LEAF_ACCEPT] && !flush && rot_in_valid && !store_loaded;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && rot_in_valid) begin
+    if (advance[DISPATCH_LEAF_ACCEPT] && rot_in_valid) begin
       release_bank_q <= read_stage.bank;
     end
   end
@@ -407,7 +407,7 @@ module lsd_dispatch
     end else if (flush) begin
       tag_wr_q <= 1'b0;
       tag_rd_q <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[DISPATCH_LEAF_ACCEPT]) begin
       if (rot_in_valid) begin
         tag_wr_q <= !tag_wr_q;
       end
@@ -418,7 +418,7 @@ module lsd_dispatch
   end
 
   always_ff @(posedge clk) begin
-    if (advance && rot_in_valid) begin
+    if (advance[DISPATCH_LEAF_ACCEPT] && rot_in_valid) begin
       tag_q[tag_wr_q] <= '{core: read_stage.core, slot: read_stage.slot};
     end
   end
@@ -431,7 +431,7 @@ module lsd_dispatch
       ctx_valid_q <= '0;
     end else if (flush) begin
       ctx_valid_q <= '0;
-    end else if (advance) begin
+    end else if (advance[DISPATCH_LEAF_ACCEPT]) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         ctx_valid_q[c] <= rot_out_valid && (out_tag.core == CORE_W'(c));
       end
@@ -439,7 +439,7 @@ module lsd_dispatch
   end
 
   always_ff @(posedge clk) begin
-    if (advance && rot_out_valid) begin
+    if (advance[DISPATCH_LEAF_ACCEPT] && rot_out_valid) begin
       ctx_slot_q <= out_tag.slot;
       ctx_q <= rot_out_ctx;
     end
@@ -450,9 +450,10 @@ module lsd_dispatch
   assign core_ctx = ctx_q;
 
   // Collection queue, in acceptance order, which is also collection order
-  assign push = advance && !flush && rot_in_valid;
+  assign push = advance[DISPATCH_LEAF_QUEUE] && !flush && rot_in_valid;
   assign head = queue_q[queue_rd_q];
-  assign pop = advance && !flush && (queue_count_q != '0) && (head.collect == time_q);
+  assign pop = advance[DISPATCH_LEAF_QUEUE] && !flush && (queue_count_q != '0) &&
+      (head.collect == time_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -495,7 +496,7 @@ module lsd_dispatch
       be_valid_q <= 1'b0;
     end else if (flush) begin
       be_valid_q <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[DISPATCH_LEAF_QUEUE]) begin
       be_valid_q <= pop;
     end
   end

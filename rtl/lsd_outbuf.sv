@@ -1,9 +1,11 @@
 // Output buffer of the LLR beats and the advance signal of the vector path
 //
 // The back end writes one beat per vector into an eight-beat FIFO, and the head is presented on
-// m_axis_llr from the cycle after the write. Advance drops while the FIFO holds six beats or more,
-// which freezes the whole vector path, so no beat is ever written to a full FIFO. We also count
-// the vectors between acceptance and their taken beat for the busy status.
+// m_axis_llr from the cycle after the write. The lead register drops while the FIFO holds six
+// beats or more, and the distribution tree brings that to every register of the vector path two
+// cycles later, our own push included. At most two more beats arrive in that time, so no beat is
+// ever written to a full FIFO. We also count the vectors between acceptance and their taken beat
+// for the busy status.
 module lsd_outbuf
   import lsd_pkg::*;
 (
@@ -17,7 +19,8 @@ module lsd_outbuf
     input logic [LLR_USER_W-1:0] beat_user,
     input logic                  beat_last,
 
-    output logic advance,
+    output logic                     advance_lead,
+    input  logic [OUTBUF_LEAVES-1:0] advance,
 
     // LLR stream
     output logic                  m_axis_llr_tvalid,
@@ -36,7 +39,6 @@ module lsd_outbuf
   localparam int unsigned DEPTH = OUT_FIFO_DEPTH;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned ADVANCE_LIMIT = 6;
   localparam int unsigned FLIGHT_W = 8;
 
   typedef struct packed {
@@ -51,7 +53,7 @@ module lsd_outbuf
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] count_d;
   logic valid_q;
-  logic advance_q;
+  logic advance_lead_q;
 
   logic push;
   logic pop;
@@ -62,7 +64,7 @@ module lsd_outbuf
   logic beat_taken_q;
   logic job_done_q;
 
-  assign push = beat_valid && advance_q && !flush;
+  assign push = beat_valid && advance[0] && !flush;
   assign pop  = valid_q && m_axis_llr_tready;
 
   // On flush only a presented beat that is not taken in this cycle stays
@@ -79,15 +81,15 @@ module lsd_outbuf
   // Pointers and fill level
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q  <= '0;
-      rd_ptr_q  <= '0;
-      count_q   <= '0;
-      valid_q   <= 1'b0;
-      advance_q <= 1'b1;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q <= '0;
+      valid_q <= 1'b0;
+      advance_lead_q <= 1'b1;
     end else begin
-      count_q   <= count_d;
-      valid_q   <= count_d != '0;
-      advance_q <= count_d < COUNT_W'(ADVANCE_LIMIT);
+      count_q <= count_d;
+      valid_q <= count_d != '0;
+      advance_lead_q <= count_d < COUNT_W'(ADVANCE_LIMIT);
       if (flush) begin
         wr_ptr_q <= rd_ptr_q + PTR_W'(keep);
       end else begin
@@ -109,7 +111,7 @@ module lsd_outbuf
 
   assign head = mem_q[rd_ptr_q];
 
-  assign advance = advance_q;
+  assign advance_lead = advance_lead_q;
   assign m_axis_llr_tvalid = valid_q;
   assign m_axis_llr_tdata = head.llr;
   assign m_axis_llr_tuser = head.user;

@@ -4,7 +4,6 @@ module lsd_outbuf_checker
 #(
     parameter int unsigned DEPTH = 8,
     parameter int unsigned COUNT_W = 4,
-    parameter int unsigned ADVANCE_LIMIT = 6,
     parameter int unsigned FLIGHT_W = 8
 ) (
     input logic clk,
@@ -13,6 +12,7 @@ module lsd_outbuf_checker
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input logic flush,
+    input logic advance_lead,
     input logic advance,
     input logic push,
     input logic pop,
@@ -48,11 +48,24 @@ module lsd_outbuf_checker
   no_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) (push && !pop) |-> (32'(count_q) < DEPTH));
 
+  no_write_when_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> (32'(count_q) < DEPTH));
+
+  fill_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= DEPTH);
+
   no_write_when_frozen_a :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> advance);
 
   advance_level_a :
-  assert property (@(posedge clk) disable iff (!rst_n) advance == (32'(count_q) < ADVANCE_LIMIT));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance_lead == (32'(count_q) < ADVANCE_LIMIT));
+
+  // Our own leaf follows the lead by exactly the tree's depth
+  advance_delay_a :
+  assert property (@(posedge clk) disable iff (!rst_n) advance == $past(
+      advance_lead, ADVANCE_LEAD
+  ));
 
   valid_level_a :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_llr_tvalid == (count_q != '0));
@@ -112,15 +125,15 @@ endmodule
 
 `ifndef SYNTHESIS
 bind lsd_outbuf lsd_outbuf_checker #(
-    .DEPTH        (DEPTH),
-    .COUNT_W      (COUNT_W),
-    .ADVANCE_LIMIT(ADVANCE_LIMIT),
-    .FLIGHT_W     (FLIGHT_W)
+    .DEPTH   (DEPTH),
+    .COUNT_W (COUNT_W),
+    .FLIGHT_W(FLIGHT_W)
 ) outbuf_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .flush            (flush),
-    .advance          (advance),
+    .advance_lead     (advance_lead),
+    .advance          (advance[0]),
     .push             (push),
     .pop              (pop),
     .beat_llr         (beat_llr),

@@ -68,6 +68,29 @@ package lsd_pkg;
   localparam int unsigned LOOP_SLOT_CYCLES = 3;
   localparam int unsigned OUT_FIFO_DEPTH = 8;
 
+  // Advance distribution. The output buffer decides ADVANCE_LEAD cycles ahead, and the tree
+  // carries that decision through one register per unit and one per group of each unit.
+  localparam int unsigned ADVANCE_LEAD = 2;
+  localparam int unsigned ADVANCE_LIMIT = OUT_FIFO_DEPTH - ADVANCE_LEAD;
+  localparam int unsigned CORE_LEAVES = 6;
+  localparam int unsigned DISPATCH_LEAVES = 2;
+  localparam int unsigned STORE_LEAVES = 1;
+  localparam int unsigned ROTATE_LEAVES = 1;
+  localparam int unsigned BACKEND_LEAVES = 2;
+  localparam int unsigned OUTBUF_LEAVES = 1;
+
+  // Leaf of each group
+  localparam int unsigned CORE_LEAF_SLOTS = 0;
+  localparam int unsigned CORE_LEAF_ROOT = 1;
+  localparam int unsigned CORE_LEAF_METRIC = 2;
+  localparam int unsigned CORE_LEAF_MERGE = 3;
+  localparam int unsigned CORE_LEAF_LISTS = 4;
+  localparam int unsigned CORE_LEAF_STORE = 5;
+  localparam int unsigned DISPATCH_LEAF_ACCEPT = 0;
+  localparam int unsigned DISPATCH_LEAF_QUEUE = 1;
+  localparam int unsigned BACKEND_LEAF_TRACEBACK = 0;
+  localparam int unsigned BACKEND_LEAF_LLR = 1;
+
   // QR unit
   localparam int unsigned QR_STEP_CYCLES = 16;
   localparam int unsigned A_W = 20;

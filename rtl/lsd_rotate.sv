@@ -9,7 +9,7 @@ module lsd_rotate
 (
     input logic clk,
     input logic rst_n,
-    input logic advance,
+    input logic [ROTATE_LEAVES-1:0] advance,
     input logic flush,
 
     // Q^H and R' of the store entry, samples and configuration

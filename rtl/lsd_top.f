@@ -22,4 +22,5 @@ rtl/lsd_traceback.sv
 rtl/lsd_llr.sv
 rtl/lsd_backend.sv
 rtl/lsd_outbuf.sv
+rtl/lsd_advance_tree.sv
 rtl/lsd_top.sv

@@ -2,7 +2,8 @@
 // The channel path takes matrices from the job interface through the QR unit into one bank of
 // the channel store. The vector path takes each vector through the dispatcher, the store read,
 // the rotation unit, a search core and the back end to the output buffer, on a fixed schedule
-// that every register follows through one advance enable.
+// that every register follows through one advance enable. The output buffer decides advance two
+// cycles ahead, and a registered tree brings it to the units.
 module lsd_top
   import lsd_pkg::*;
 #(
@@ -78,7 +79,7 @@ module lsd_top
   logic                                                     store_err_dup;
 
   // Vector path
-  logic                                                     advance;
+  logic                                                     advance_lead;
   logic                                                     phase;
   logic                                                     vec_bank_ok;
   logic                                                     vec_bank;
@@ -162,6 +163,14 @@ module lsd_top
     end
   end
 
+  // Advance tree leaves
+  logic [NUM_CORES-1:0][CORE_LEAVES-1:0] core_advance;
+  logic [DISPATCH_LEAVES-1:0] dispatch_advance;
+  logic [STORE_LEAVES-1:0] store_advance;
+  logic [ROTATE_LEAVES-1:0] rotate_advance;
+  logic [BACKEND_LEAVES-1:0] backend_advance;
+  logic [OUTBUF_LEAVES-1:0] outbuf_advance;
+
   // Channel path
   lsd_chan_if u_chan_if (
       .clk               (clk),
@@ -229,7 +238,7 @@ module lsd_top
   ) u_store (
       .clk                (clk),
       .rst_n              (rst_n),
-      .advance            (advance),
+      .advance            (store_advance),
       .flush              (regs_flush),
       .bank_clear         (bank_clear),
       .qr_wr_valid        (qr_wr_valid),
@@ -250,7 +259,7 @@ module lsd_top
   ) u_dispatch (
       .clk                (clk),
       .rst_n              (rst_n),
-      .advance            (advance),
+      .advance            (dispatch_advance),
       .flush              (regs_flush),
       .s_axis_vec_tvalid  (s_axis_vec_tvalid),
       .s_axis_vec_tready  (s_axis_vec_tready),
@@ -294,7 +303,7 @@ module lsd_top
   lsd_rotate u_rotate (
       .clk              (clk),
       .rst_n            (rst_n),
-      .advance          (advance),
+      .advance          (rotate_advance),
       .flush            (regs_flush),
       .rot_in_valid     (rot_in_valid),
       .rot_in_qh        (rot_in_qh),
@@ -313,7 +322,7 @@ module lsd_top
     lsd_core u_core (
         .clk      (clk),
         .rst_n    (rst_n),
-        .advance  (advance),
+        .advance  (core_advance[core]),
         .flush    (regs_flush),
         .phase    (phase),
         .ctx_valid(core_ctx_valid[core]),
@@ -326,7 +335,7 @@ module lsd_top
   lsd_backend u_backend (
       .clk       (clk),
       .rst_n     (rst_n),
-      .advance   (advance),
+      .advance   (backend_advance),
       .flush     (regs_flush),
       .be_valid  (be_valid),
       .be_list   (be_list),
@@ -345,7 +354,8 @@ module lsd_top
       .beat_llr         (beat_llr),
       .beat_user        (beat_user),
       .beat_last        (beat_last),
-      .advance          (advance),
+      .advance_lead     (advance_lead),
+      .advance          (outbuf_advance),
       .m_axis_llr_tvalid(m_axis_llr_tvalid),
       .m_axis_llr_tready(m_axis_llr_tready),
       .m_axis_llr_tdata (m_axis_llr_tdata),
@@ -355,6 +365,21 @@ module lsd_top
       .beat_taken       (beat_taken),
       .vec_job_done     (vec_job_done),
       .vec_busy         (vec_busy)
+  );
+
+  // Advance distribution
+  lsd_advance_tree #(
+      .NUM_CORES(NUM_CORES)
+  ) u_advance_tree (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .advance_lead    (advance_lead),
+      .core_advance    (core_advance),
+      .dispatch_advance(dispatch_advance),
+      .store_advance   (store_advance),
+      .rotate_advance  (rotate_advance),
+      .backend_advance (backend_advance),
+      .outbuf_advance  (outbuf_advance)
   );
 
 endmodule

@@ -373,7 +373,7 @@ bind lsd_dispatch lsd_vecpath_checker #(
 ) vecpath_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .advance(advance),
+    .advance(advance[DISPATCH_LEAF_ACCEPT]),
     .flush(flush),
     .s_axis_vec_tvalid(s_axis_vec_tvalid),
     .s_axis_vec_tready(s_axis_vec_tready),

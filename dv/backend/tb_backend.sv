@@ -21,7 +21,7 @@ module tb_backend;
   lsd_backend dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .advance   (advance),
+      .advance   ({BACKEND_LEAVES{advance}}),
       .flush     (flush),
       .be_valid  (be_valid),
       .be_list   (be_list),

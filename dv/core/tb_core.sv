@@ -20,7 +20,7 @@ module tb_core;
   lsd_core dut (
       .clk(clk),
       .rst_n(rst_n),
-      .advance(advance),
+      .advance({CORE_LEAVES{advance}}),
       .flush(flush),
       .phase(phase),
       .ctx_valid(ctx_valid),

@@ -33,7 +33,7 @@ module lsd_backend_latency_formal
   lsd_backend dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .advance   (advance),
+      .advance   ({BACKEND_LEAVES{advance}}),
       .flush     (flush),
       .be_valid  (be_valid),
       .be_list   (be_list),

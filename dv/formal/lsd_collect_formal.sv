@@ -90,7 +90,7 @@ module lsd_collect_formal
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .advance            (advance),
+      .advance            ({DISPATCH_LEAVES{advance}}),
       .flush              (flush),
       .s_axis_vec_tvalid  (s_axis_vec_tvalid),
       .s_axis_vec_tready  (s_axis_vec_tready),

@@ -1,4 +1,5 @@
-// Freeze: while advance is low every register of the dispatcher holds its value
+// Freeze: while advance is low every register of the dispatcher holds its value. The dispatcher's
+// leaves come from the distribution tree, whose lead is free.
 module lsd_freeze_formal
   import lsd_pkg::*;
 #(
@@ -6,7 +7,7 @@ module lsd_freeze_formal
 ) (
     input logic                                                     clk,
     input logic                                                     rst_n,
-    input logic                                                     advance,
+    input logic                                                     advance_lead,
     input logic                                                     flush,
     input logic                                                     s_axis_vec_tvalid,
     input logic            [ AXIS_IN_W-1:0]                         s_axis_vec_tdata,
@@ -34,6 +35,69 @@ module lsd_freeze_formal
   end
 
   always_comb assume (cfg_legal(vec_cfg));
+
+  // Distribution tree
+  logic [NUM_CORES-1:0][CORE_LEAVES-1:0] core_advance;
+  logic [DISPATCH_LEAVES-1:0] dispatch_advance;
+  logic [STORE_LEAVES-1:0] store_advance;
+  logic [ROTATE_LEAVES-1:0] rotate_advance;
+  logic [BACKEND_LEAVES-1:0] backend_advance;
+  logic [OUTBUF_LEAVES-1:0] outbuf_advance;
+  logic advance;
+
+  lsd_advance_tree #(
+      .NUM_CORES(NUM_CORES)
+  ) tree (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .advance_lead    (advance_lead),
+      .core_advance    (core_advance),
+      .dispatch_advance(dispatch_advance),
+      .store_advance   (store_advance),
+      .rotate_advance  (rotate_advance),
+      .backend_advance (backend_advance),
+      .outbuf_advance  (outbuf_advance)
+  );
+
+  assign advance = dispatch_advance[DISPATCH_LEAF_ACCEPT];
+
+  // Every leaf is the lead of ADVANCE_LEAD cycles ago
+  logic [ADVANCE_LEAD-1:0] lead_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lead_history_q <= '1;
+    else lead_history_q <= {lead_history_q[ADVANCE_LEAD-2:0], advance_lead};
+  end
+
+  localparam int unsigned NUM_LEAVES = NUM_CORES * CORE_LEAVES + DISPATCH_LEAVES + STORE_LEAVES +
+      ROTATE_LEAVES + BACKEND_LEAVES + OUTBUF_LEAVES;
+
+  logic [NUM_LEAVES-1:0] leaves;
+
+  assign leaves = {
+    core_advance, dispatch_advance, store_advance, rotate_advance, backend_advance, outbuf_advance
+  };
+
+  leaves_equal_a :
+  assert property (@(posedge clk) !rst_n || (leaves == '0) || (leaves == '1));
+
+  leaves_delay_a :
+  assert property (@(posedge clk) !rst_n || (leaves == {NUM_LEAVES{lead_history_q[ADVANCE_LEAD-1]}}));
+
+  // Lemma for the induction: the unit level holds the lead of the previous cycle
+  logic [NUM_CORES+4:0] unit_copies;
+
+  assign unit_copies = {
+    tree.core_unit_q,
+    tree.dispatch_unit_q,
+    tree.store_unit_q,
+    tree.rotate_unit_q,
+    tree.backend_unit_q,
+    tree.outbuf_unit_q
+  };
+
+  units_delay_a :
+  assert property (@(posedge clk) !rst_n || (unit_copies == {(NUM_CORES + 5) {lead_history_q[0]}}));
 
   logic s_axis_vec_tready;
   logic vec_accept;
@@ -67,7 +131,7 @@ module lsd_freeze_formal
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .advance            (advance),
+      .advance            (dispatch_advance),
       .flush              (flush),
       .s_axis_vec_tvalid  (s_axis_vec_tvalid),
       .s_axis_vec_tready  (s_axis_vec_tready),

@@ -1,4 +1,5 @@
-// Output buffer: a beat written in cycle q is presented from q + 1 once the beats ahead are taken
+// Output buffer: a beat written in cycle q is presented from q + 1 once the beats ahead are taken.
+// The buffer's own leaf comes from the distribution tree, as in the full design.
 module lsd_outbuf_latency_formal
   import lsd_pkg::*;
 #(
@@ -31,7 +32,7 @@ module lsd_outbuf_latency_formal
     if (READY_ALWAYS) assume (m_axis_llr_tready);
   end
 
-  logic advance;
+  logic advance_lead;
   logic m_axis_llr_tvalid;
   logic [AXIS_OUT_W-1:0] m_axis_llr_tdata;
   logic [LLR_USER_W-1:0] m_axis_llr_tuser;
@@ -39,6 +40,28 @@ module lsd_outbuf_latency_formal
   logic beat_taken;
   logic vec_job_done;
   logic vec_busy;
+
+  // Distribution tree of one core
+  logic [CORE_LEAVES-1:0] core_advance;
+  logic [DISPATCH_LEAVES-1:0] dispatch_advance;
+  logic [STORE_LEAVES-1:0] store_advance;
+  logic [ROTATE_LEAVES-1:0] rotate_advance;
+  logic [BACKEND_LEAVES-1:0] backend_advance;
+  logic [OUTBUF_LEAVES-1:0] outbuf_advance;
+
+  lsd_advance_tree #(
+      .NUM_CORES(1)
+  ) tree (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .advance_lead    (advance_lead),
+      .core_advance    (core_advance),
+      .dispatch_advance(dispatch_advance),
+      .store_advance   (store_advance),
+      .rotate_advance  (rotate_advance),
+      .backend_advance (backend_advance),
+      .outbuf_advance  (outbuf_advance)
+  );
 
   lsd_outbuf dut (
       .clk              (clk),
@@ -48,7 +71,8 @@ module lsd_outbuf_latency_formal
       .beat_llr         (beat_llr),
       .beat_user        (beat_user),
       .beat_last        (beat_last),
-      .advance          (advance),
+      .advance_lead     (advance_lead),
+      .advance          (outbuf_advance),
       .m_axis_llr_tvalid(m_axis_llr_tvalid),
       .m_axis_llr_tready(m_axis_llr_tready),
       .m_axis_llr_tdata (m_axis_llr_tdata),
@@ -130,8 +154,58 @@ module lsd_outbuf_latency_formal
 
   held_a :
   assert property (@(posedge clk) !rst_n ||
-                   ((advance == (held < COUNT_W'(6))) && (m_axis_llr_tvalid == (held != '0)) &&
+                   ((advance_lead == (held < COUNT_W'(6))) && (m_axis_llr_tvalid == (held != '0)) &&
                     (!READY_ALWAYS || (held <= COUNT_W'(1))) &&
                     (dut.wr_ptr_q == dut.rd_ptr_q + 3'(held))));
+
+  // Tree: every leaf is the lead of two cycles ago
+  localparam int unsigned NUM_LEAVES = CORE_LEAVES + DISPATCH_LEAVES + STORE_LEAVES +
+      ROTATE_LEAVES + BACKEND_LEAVES + OUTBUF_LEAVES;
+
+  logic [1:0] lead_history_q;
+  logic [NUM_LEAVES-1:0] leaves;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lead_history_q <= '1;
+    else lead_history_q <= {lead_history_q[0], advance_lead};
+  end
+
+  assign leaves = {
+    core_advance, dispatch_advance, store_advance, rotate_advance, backend_advance, outbuf_advance
+  };
+
+  leaves_equal_a :
+  assert property (@(posedge clk) !rst_n || (leaves == '0) || (leaves == '1));
+
+  leaves_delay_a :
+  assert property (@(posedge clk) !rst_n || (leaves == {NUM_LEAVES{lead_history_q[1]}}));
+
+  // Never written when full, never above the depth
+  no_write_when_full_a :
+  assert property (@(posedge clk) !rst_n || !write || (held < COUNT_W'(8)));
+
+  fill_bound_a :
+  assert property (@(posedge clk) !rst_n || (held <= COUNT_W'(8)));
+
+  // Lemmas for the induction: the fill that each stage of the tree still allows
+  logic [5:0] unit_copies;
+
+  assign unit_copies = {
+    tree.core_unit_q,
+    tree.dispatch_unit_q,
+    tree.store_unit_q,
+    tree.rotate_unit_q,
+    tree.backend_unit_q,
+    tree.outbuf_unit_q
+  };
+
+  units_delay_a :
+  assert property (@(posedge clk) !rst_n || (unit_copies == {6{lead_history_q[0]}}));
+
+  lead_room_a :
+  assert property (@(posedge clk) !rst_n || !lead_history_q[0] || (held <= COUNT_W'(6)));
+
+  leaf_room_a :
+  assert property (@(posedge clk) !rst_n || !lead_history_q[1] || (held <= COUNT_W'(7)));
 
 endmodule

@@ -74,7 +74,7 @@ module tb_dispatch #(
   ) u_store (
       .clk                (clk),
       .rst_n              (rst_n),
-      .advance            (advance),
+      .advance            ({STORE_LEAVES{advance}}),
       .flush              (flush),
       .bank_clear         (bank_clear),
       .qr_wr_valid        (qr_wr_valid),
@@ -94,7 +94,7 @@ module tb_dispatch #(
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .advance            (advance),
+      .advance            ({DISPATCH_LEAVES{advance}}),
       .flush              (flush),
       .s_axis_vec_tvalid  (s_axis_vec_tvalid),
       .s_axis_vec_tready  (s_axis_vec_tready),
@@ -138,7 +138,7 @@ module tb_dispatch #(
   lsd_rotate u_rotate (
       .clk              (clk),
       .rst_n            (rst_n),
-      .advance          (advance),
+      .advance          ({ROTATE_LEAVES{advance}}),
       .flush            (flush),
       .rot_in_valid     (rot_in_valid),
       .rot_in_qh        (rot_in_qh),

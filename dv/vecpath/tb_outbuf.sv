@@ -1,10 +1,12 @@
-// Output buffer with random tready, the advance threshold and flushes with a presented beat
+// Output buffer with random tready, the advance threshold and lead, and flushes with a presented
+// beat
 module tb_outbuf #(
     parameter int NUM_CYCLES = 60000
 );
   import lsd_pkg::*;
 
-  localparam int ADVANCE_LIMIT = 6;
+  localparam int FILL_LIMIT = 6;
+  localparam int LEAD = 2;
   localparam int MAX_FLIGHT = 60;
 
   logic clk;
@@ -14,6 +16,8 @@ module tb_outbuf #(
   logic [AXIS_OUT_W-1:0] beat_llr;
   logic [LLR_USER_W-1:0] beat_user;
   logic beat_last;
+  logic advance_lead;
+  logic [LEAD-1:0] lead_delay_q;
   logic advance;
   logic m_axis_llr_tvalid;
   logic m_axis_llr_tready;
@@ -33,6 +37,7 @@ module tb_outbuf #(
       .beat_llr         (beat_llr),
       .beat_user        (beat_user),
       .beat_last        (beat_last),
+      .advance_lead     (advance_lead),
       .advance          (advance),
       .m_axis_llr_tvalid(m_axis_llr_tvalid),
       .m_axis_llr_tready(m_axis_llr_tready),
@@ -49,6 +54,14 @@ module tb_outbuf #(
     clk = 1'b0;
     forever #1 clk = !clk;
   end
+
+  // The distribution tree, the lead delayed by two cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lead_delay_q <= '1;
+    else lead_delay_q <= {lead_delay_q[LEAD-2:0], advance_lead};
+  end
+
+  assign advance = lead_delay_q[LEAD-1];
 
   typedef struct {
     logic [AXIS_OUT_W-1:0] llr;
@@ -134,7 +147,11 @@ module tb_outbuf #(
 
       // Outputs of the cycle that ends here
       if (m_axis_llr_tvalid !== (fifo.size() != 0)) error("tvalid differs from the model");
-      if (advance !== (fifo.size() < ADVANCE_LIMIT)) error("advance differs from the model");
+      if (advance_lead !== (fifo.size() < FILL_LIMIT)) error("lead differs from the model");
+      if (fifo.size() > OUT_FIFO_DEPTH) error("fill above the FIFO depth");
+      if (beat_valid && advance && !flush && fifo.size() >= OUT_FIFO_DEPTH) begin
+        error("beat written to a full FIFO");
+      end
       if (beat_taken !== expect_taken) error("beat_taken differs from the model");
       if (vec_job_done !== expect_done) error("vec_job_done differs from the model");
       if (vec_busy !== (flight != 0)) error("vec_busy differs from the model");
@@ -211,7 +228,7 @@ module tb_outbuf #(
     $display("outbuf: %0d written, %0d taken, %0d kept and %0d dropped by %0d flushes", written,
              taken, kept, dropped, flushes);
     $display("outbuf: %0d frozen cycles, highest level %0d", frozen_cycles, max_level);
-    if (kept == 0 || dropped == 0 || frozen_cycles == 0 || max_level != ADVANCE_LIMIT) begin
+    if (kept == 0 || dropped == 0 || frozen_cycles == 0 || max_level != OUT_FIFO_DEPTH) begin
       error("a feature was not exercised");
     end
     if (errors != 0) begin

@@ -24,7 +24,7 @@ module tb_rotate;
   lsd_rotate dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .advance          (advance),
+      .advance          ({ROTATE_LEAVES{advance}}),
       .flush            (flush),
       .rot_in_valid     (rot_in_valid),
       .rot_in_qh        (rot_in_qh),

@@ -30,7 +30,7 @@ module tb_store #(
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .advance            (advance),
+      .advance            ({STORE_LEAVES{advance}}),
       .flush              (flush),
       .bank_clear         (bank_clear),
       .qr_wr_valid        (qr_wr_valid),
