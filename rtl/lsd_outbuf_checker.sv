@@ -108,6 +108,13 @@ module lsd_outbuf_checker
     end
   end
 
+  // The model's fill counts pushes and pops alone, so a fill of eight cannot alias with empty
+  model_fill_a :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == model_count_q);
+
+  model_not_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> (32'(model_count_q) < DEPTH));
+
   presented_in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (model_count_q != '0) |->

@@ -85,6 +85,11 @@ module tb_outbuf #(
   int max_level;
   int serial;
   int mode;
+  int fixed_mode;
+  int toggle_left;
+  int flush_window_cycles;
+  int flush_frozen_cycles;
+  int required_level = OUT_FIFO_DEPTH;
 
   function automatic beat_t new_beat(input int number);
     beat_t beat;
@@ -125,6 +130,13 @@ module tb_outbuf #(
     max_level = 0;
     serial = 0;
     mode = 0;
+    toggle_left = 1;
+    flush_window_cycles = 0;
+    flush_frozen_cycles = 0;
+    // +mode=4 holds tready high for one cycle and low for one or two, which keeps the fill around
+    // the advance limit
+    if (!$value$plusargs("mode=%d", fixed_mode)) fixed_mode = -1;
+    if (fixed_mode >= 0) mode = fixed_mode;
     waiting = 0;
     flight = 0;
     expect_taken = 0;
@@ -156,6 +168,8 @@ module tb_outbuf #(
       if (vec_job_done !== expect_done) error("vec_job_done differs from the model");
       if (vec_busy !== (flight != 0)) error("vec_busy differs from the model");
       if (!advance) frozen_cycles++;
+      if (flush && !advance_lead && advance) flush_window_cycles++;
+      if (flush && !advance) flush_frozen_cycles++;
       if (fifo.size() > max_level) max_level = fifo.size();
 
       handshake = m_axis_llr_tvalid && m_axis_llr_tready;
@@ -198,7 +212,7 @@ module tb_outbuf #(
       end
 
       // Back end register, frozen while advance is low
-      if (cycle % 400 == 0) mode = $urandom_range(3);
+      if (cycle % 400 == 0 && fixed_mode < 0) mode = $urandom_range(3);
       if (flush) begin
         beat_valid <= 1'b0;
       end else if (advance || !beat_valid) begin
@@ -214,7 +228,15 @@ module tb_outbuf #(
         end
       end
       vec_accept <= !flush && advance && flight < MAX_FLIGHT && ($urandom_range(99) < 40);
-      m_axis_llr_tready <= random_ready(mode);
+      if (mode == 4) begin
+        toggle_left--;
+        if (toggle_left == 0) begin
+          m_axis_llr_tready <= !m_axis_llr_tready;
+          toggle_left = m_axis_llr_tready ? $urandom_range(2, 1) : 1;
+        end
+      end else begin
+        m_axis_llr_tready <= random_ready(mode);
+      end
 
       // Flush while a beat is presented, now and then
       if (flush) begin
@@ -228,7 +250,12 @@ module tb_outbuf #(
     $display("outbuf: %0d written, %0d taken, %0d kept and %0d dropped by %0d flushes", written,
              taken, kept, dropped, flushes);
     $display("outbuf: %0d frozen cycles, highest level %0d", frozen_cycles, max_level);
-    if (kept == 0 || dropped == 0 || frozen_cycles == 0 || max_level != OUT_FIFO_DEPTH) begin
+    $display("outbuf: %0d flush cycles with the lead low and the leaf high, %0d with the leaf low",
+             flush_window_cycles, flush_frozen_cycles);
+    // With a pop in every three cycles the toggling run tops out one beat below the depth
+    if (fixed_mode == 4) required_level = OUT_FIFO_DEPTH - 1;
+    if (kept == 0 || dropped == 0 || frozen_cycles == 0 || max_level != required_level ||
+        flush_window_cycles == 0 || flush_frozen_cycles == 0) begin
       error("a feature was not exercised");
     end
     if (errors != 0) begin

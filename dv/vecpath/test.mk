@@ -64,10 +64,10 @@ test-vecpath_store_flops:
 	  '$(MAKE) --no-print-directory $(VECPATH_BUILD)/store_flops/tb && \
 	   $(VECPATH_BUILD)/store_flops/tb +seed=5 $(VECPATH_RUN)'
 
-# Output buffer
-TESTS += vecpath_outbuf
+# Output buffer, with random tready and with tready toggling around the advance limit
+TESTS += vecpath_outbuf vecpath_outbuf_toggle
 
-.PHONY: test-vecpath_outbuf
+.PHONY: test-vecpath_outbuf test-vecpath_outbuf_toggle
 
 VECPATH_OUTBUF_SRC := rtl/lsd_pkg.sv rtl/lsd_outbuf.sv rtl/lsd_outbuf_checker.sv \
   dv/vecpath/tb_outbuf.sv
@@ -81,6 +81,11 @@ test-vecpath_outbuf:
 	@dv/scripts/run_test.sh vecpath_outbuf bash -c \
 	  '$(MAKE) --no-print-directory $(VECPATH_BUILD)/outbuf/tb && \
 	   $(VECPATH_BUILD)/outbuf/tb +seed=11 $(VECPATH_RUN)'
+
+test-vecpath_outbuf_toggle:
+	@dv/scripts/run_test.sh vecpath_outbuf_toggle bash -c \
+	  '$(MAKE) --no-print-directory $(VECPATH_BUILD)/outbuf/tb && \
+	   $(VECPATH_BUILD)/outbuf/tb +seed=12 +mode=4 $(VECPATH_RUN)'
 
 # Dispatcher with the store and the rotation against the model's schedule: eight cores with
 # advance always high and with random freezes, and one core with freezes
