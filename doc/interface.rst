@@ -110,8 +110,9 @@ Schedule
 --------
 
 The vector path runs on a fixed schedule. Every register on it is enabled by one signal, advance,
-which is low only while the output buffer is nearly full. All cycle counts below are advance cycles,
-which equal clock cycles while ``m_axis_llr_tready`` is high. Under backpressure the whole path
+which is low in cycle ``t`` when the output buffer held six beats or more in cycle ``t - 2``. The
+buffer holds eight beats, so it can fill to eight before the path stands still. All cycle counts
+below are advance cycles, which equal clock cycles while ``m_axis_llr_tready`` is high. Under backpressure the whole path
 freezes and resumes unchanged, so the LLR stream has the same content and order.
 
 Three figures are defined per configuration.

@@ -23,12 +23,64 @@ meet its offset exactly.
 Advance and the freeze
 ----------------------
 
-``lsd_outbuf`` drives ``advance`` from a register. It is high unless the output FIFO (eight beats)
-holds six or more. Every register of the vector path, from the dispatcher's acceptance register to
-the LLR unit's beat register, loads only when ``advance`` is high, and every cycle count on the
-vector path counts only cycles with ``advance`` high. The channel path, the registers and the bank
-control ignore it. ``lsd_dispatch`` keeps the slot parity (``phase``), which toggles on every
-advance cycle and resets to 0, and hands it to every core.
+Every register of the vector path, from the dispatcher's acceptance register to the LLR unit's
+beat register and the output buffer's own write, loads only when ``advance`` is high, and every
+cycle count on the vector path counts only cycles with ``advance`` high. The channel path, the
+registers and the bank control ignore it. ``lsd_dispatch`` keeps the slot parity (``phase``),
+which toggles on every advance cycle and resets to 0, and hands it to every core.
+
+``lsd_outbuf`` decides advance two cycles ahead (``ADVANCE_LEAD``) in its lead register
+``advance_lead_q``. The register loads ``fill < ADVANCE_LIMIT`` from the next fill, that is the
+fill after this cycle's write and pop, so the lead in cycle ``t`` is high unless the FIFO holds six
+beats or more in cycle ``t``. The FIFO is eight beats deep (``OUT_FIFO_DEPTH``) and
+``ADVANCE_LIMIT = OUT_FIFO_DEPTH - ADVANCE_LEAD = 6``. Every register of the path sees advance
+through the distribution tree below, as the lead of two cycles before. So advance in cycle ``t`` is
+high unless the FIFO held six beats or more in cycle ``t - 2``, and ``s_axis_vec_tready`` drops and
+returns two cycles after the fill crosses six.
+
+In the two cycles after the lead drops, up to two more beats are written, one per cycle, so the
+fill can reach eight but never more, and no beat is ever written to a full FIFO. For example, with
+1x1 QPSK at II = 1 and ``tready`` low, the fill goes 5, 6, 7, 8 in four cycles. The lead drops when
+the fill reaches six, the leaves stay high for two more cycles and write two more beats, and then
+the path stands still with a full FIFO. When the sink takes beats again, the lead rises once the fill is back at five and
+the path resumes two cycles later, so the fill goes down to three before the first new beat
+arrives. With ``tready`` held high the fill stays at one or below, advance never drops and every
+vector's latency equals L.
+
+A flush clears every valid bit of the vector path whatever the leaves are, so a flush that is set
+and cleared in cycles in which the path is frozen still empties it.
+
+Distribution tree
+~~~~~~~~~~~~~~~~~
+
+One register cannot drive the 160,000 register enables of the path within a 2.5 ns cycle, so
+``lsd_advance_tree`` copies the lead through two levels of registers. Level 1 has one register per
+unit (each core, the dispatcher, the store read, the rotation unit, the back end and the output
+buffer), and level 2 one register per group of a unit, which we call a leaf. Every leaf is the lead
+delayed by exactly two cycles, so all of them fall and rise in the same cycle. The copies carry a
+keep attribute, because synthesis would otherwise join the equal registers back into one. Units
+take their leaves as a vector port sized by the copy counts in ``lsd_pkg`` (``CORE_LEAVES`` and so
+on), and unit testbenches drive every bit from one advance signal.
+
+The register counts below are the flip-flops of each group in the synthesized netlist of the full
+design. The lead register drives 13 level-1 registers, and the tree holds 68 registers in all.
+
+==================  ======  ==================================================================
+unit                leaves  registers per leaf
+==================  ======  ==================================================================
+each search core    6       slots (context buffers and slot control) 2,204, root enumerator
+                            and root lists 3,760, select register and metric unit 1,446, merge
+                            unit 1,511, slot lists 4,184, candidate store 1,690
+dispatcher          2       acceptance, stages and context bus 1,234, collection queue and
+                            collection register 4,499
+channel store       1       read stage and output register 755
+rotation unit       1       1,658
+back end            2       trace-back 3,281, LLR unit 3,181
+output buffer       1       FIFO write 2,147
+==================  ======  ==================================================================
+
+The channel store's holding register loads the macro data in the cycle after every read whatever
+advance is, and its loaded flags belong to the channel path, so neither is counted.
 
 Vector path timing
 ------------------
@@ -140,6 +192,6 @@ end's pipeline. Output in cycle ``x + Nt + 8``: ``beat_valid``, 256-bit ``beat_l
 lsd_outbuf
 ~~~~~~~~~~
 
-Eight-beat FIFO that presents a beat written in cycle ``q`` from cycle ``q + 1``, drives
-``advance`` and ``m_axis_llr``. On flush it keeps a presented beat until it is taken and drops the
+Eight-beat FIFO that presents a beat written in cycle ``q`` from cycle ``q + 1``, drives the lead
+of advance (``advance_lead``) and ``m_axis_llr``, and writes only while its own leaf is high. On flush it keeps a presented beat until it is taken and drops the
 rest.
