@@ -2,7 +2,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab synth synth-core synth-top-1 synth-top-2 synth-qr synth-backend synth-dispatch synth-reduced synth-units synth-summary
+.PHONY: elab synth synth-core synth-top-1 synth-top-2 synth-qr synth-backend synth-dispatch synth-reduced synth-units synth-summary synth-tree-check
 
 # Structural checks on the whole design: no latch, loop, undriven or multiply driven net
 elab:
@@ -76,6 +76,10 @@ synth-units: synth-core synth-qr synth-backend synth-dispatch
 
 synth-summary:
 	$(PYTHON) tools/synth_summary.py $(sort $(wildcard $(SYNTH_DIR)/*/))
+
+# Every register of the advance tree is a flip-flop of its own in the full design's netlist
+synth-tree-check:
+	$(PYTHON) tools/check_advance_tree.py $(SYNTH_DIR)/lsd_top/lsd_top.v
 
 # The top-level testbench in the second simulator, four-state, on one case
 TESTS += top_2x2_16qam_second_sim
