@@ -81,14 +81,14 @@ module lsd_outbuf
   // Pointers and fill level
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q <= '0;
-      valid_q <= 1'b0;
+      wr_ptr_q       <= '0;
+      rd_ptr_q       <= '0;
+      count_q        <= '0;
+      valid_q        <= 1'b0;
       advance_lead_q <= 1'b1;
     end else begin
-      count_q <= count_d;
-      valid_q <= count_d != '0;
+      count_q        <= count_d;
+      valid_q        <= count_d != '0;
       advance_lead_q <= count_d < COUNT_W'(ADVANCE_LIMIT);
       if (flush) begin
         wr_ptr_q <= rd_ptr_q + PTR_W'(keep);
