@@ -7,6 +7,7 @@ rtl/lsd_rotate_checker.sv
 rtl/lsd_vecpath_checker.sv
 rtl/lsd_outbuf_checker.sv
 rtl/lsd_advance_tree_checker.sv
+rtl/lsd_flush_checker.sv
 rtl/lsd_root_checker.sv
 rtl/lsd_merge_checker.sv
 rtl/lsd_core_checker.sv
