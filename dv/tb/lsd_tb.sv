@@ -69,6 +69,7 @@ module lsd_tb;
     int llr_base;
     bit parity_known;
     longint flush_cycle;
+    longint drain_cycle;
     int chan_jobs_done;
     int taken;
   } epoch_t;
@@ -227,6 +228,8 @@ module lsd_tb;
   int unsigned seed = 1;
   bit random_ready = 0;
   int gap_percent = 0;
+  // Flush epochs set and clear FLUSH back to back, "frozen" or "window" (see flush_epoch)
+  string flush_pulse = "";
   longint unsigned timeout = 200000;
 
   // Case contents
@@ -561,6 +564,7 @@ module lsd_tb;
       epoch.first_write = write;
       epoch.parity_known = 1;
       epoch.flush_cycle = -1;
+      epoch.drain_cycle = -1;
       epoch.chan_jobs_done = epoch.jobs;
       epoch.taken = epoch.vectors;
       if (epoch.finish == "flush") epoch.taken = epoch.take + 1;
@@ -972,6 +976,9 @@ module lsd_tb;
       int   t = a + cfg.nt + 6;
       int   slot = (n / NumCores) % 2;
       int   s = t + 12 + ((t + 12 + slot) % 2);
+      // A vector accepted while the sink drains ahead of a short flush waited on the freeze, so
+      // only the lower bounds of the rule hold for it
+      bit   drained = epochs[e].drain_cycle >= 0 && longint'(a) >= epochs[e].drain_cycle;
       if (epochs[e].flush_cycle >= 0 && longint'(a) >= epochs[e].flush_cycle) break;
       accept.push_back(a);
       context_time.push_back(t);
@@ -979,7 +986,7 @@ module lsd_tb;
       vectors_accepted++;
 
       // Cycles that the model predicts after a job that waited for its banks
-      if (exact && expected_segment[v] >= 0) begin
+      if (exact && !drained && expected_segment[v] >= 0) begin
         int present = int'(vec_source.present_cycle[handshake]);
         if (n == 0 || expected_segment[v] != expected_segment[v-1]) begin
           segment_first  = a;
@@ -1021,7 +1028,7 @@ module lsd_tb;
         if (random_ready) continue;
         if (present > earliest) earliest = present;
         // Only condition 1 binds once the vectors of the same core before it share the job
-        if (same_job_behind(v, n) && a != earliest)
+        if (same_job_behind(v, n) && a != earliest && !drained)
           fail($sformatf(
                "vector=%0d accepted in cycle %0d, expected %0d within its job", v, a, earliest));
         if (!epochs[e].parity_known) continue;
@@ -1117,6 +1124,31 @@ module lsd_tb;
         expected_data.size()
     );
   endfunction
+
+  // Flush cycles by the state of the advance tree, read from the design
+  int flush_cycles;
+  int flush_frozen_cycles;
+  int flush_window_cycles;
+  bit leaves_low;
+  bit leaves_high;
+
+  assign leaves_low = (dut.core_advance == '0) && (dut.dispatch_advance == '0) &&
+      (dut.store_advance == '0) && (dut.rotate_advance == '0) && (dut.backend_advance == '0) &&
+      (dut.outbuf_advance == '0);
+  assign leaves_high = (&dut.core_advance) && (&dut.dispatch_advance) && (&dut.store_advance) &&
+      (&dut.rotate_advance) && (&dut.backend_advance) && (&dut.outbuf_advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_cycles <= 0;
+      flush_frozen_cycles <= 0;
+      flush_window_cycles <= 0;
+    end else if (dut.regs_flush) begin
+      flush_cycles <= flush_cycles + 1;
+      if (leaves_low) flush_frozen_cycles <= flush_frozen_cycles + 1;
+      if (!dut.advance_lead && leaves_high) flush_window_cycles <= flush_window_cycles + 1;
+    end
+  end
 
   // Watchdog and masked interrupt
   always @(posedge clk) begin
@@ -1240,6 +1272,9 @@ module lsd_tb;
   task automatic flush_epoch(input int e);
     logic [31:0] status;
     int polls = 0;
+    int pulse_cycles;
+    int pulse_frozen;
+    int pulse_window;
     while (!(llr_sink.received() == epochs[e].llr_base + epochs[e].take && m_axis_llr_tvalid
              && vec_source.stalled_cycles() >= 150 && chan_source.stalled_cycles() >= 150)) begin
       @(posedge clk);
@@ -1257,15 +1292,51 @@ module lsd_tb;
            ));
     check_stalled_banks(e);
 
-    vec_source.abort_request  = 1;
+    // A short flush starts from a full output buffer with the path frozen and a beat waiting at
+    // the back end's output. In the frozen form every leaf is low in every flush cycle. In the
+    // window form the sink first takes three beats, so the leaves rise with the fill at five, the
+    // waiting beat makes it six, and the flush lands while the lead is low and the leaves are
+    // still high.
+    if (flush_pulse != "") begin
+      if (dut.u_outbuf.count_q != 4'd8 || !leaves_low || !dut.beat_valid)
+        fail($sformatf(
+             "flush: expected a full buffer, a frozen path and a waiting beat (fill %0d, beat %b)",
+             dut.u_outbuf.count_q,
+             dut.beat_valid
+             ));
+      if (flush_pulse == "window") begin
+        epochs[e].drain_cycle = longint'(cycle);
+        llr_sink.stop_after += 3;
+        epochs[e].taken += 3;
+        while (dut.u_outbuf.count_q != 4'd5) @(posedge clk);
+      end
+    end
+    pulse_cycles = flush_cycles;
+    pulse_frozen = flush_frozen_cycles;
+    pulse_window = flush_window_cycles;
+
+    vec_source.abort_request = 1;
     chan_source.abort_request = 1;
     write_register(RegCtrl, 32'h1, 1'b0);
     epochs[e].flush_cycle = longint'(cycle) - 1;
+    if (flush_pulse != "") begin
+      write_register(RegCtrl, 32'h0, 1'b0);
+      repeat (2) @(posedge clk);
+      pulse_cycles = flush_cycles - pulse_cycles;
+      pulse_frozen = flush_frozen_cycles - pulse_frozen;
+      pulse_window = flush_window_cycles - pulse_window;
+      $display("lsd_tb: short flush of %0d cycles, %0d with every leaf low, %0d with the lead low",
+               pulse_cycles, pulse_frozen, pulse_window);
+      if (flush_pulse == "frozen" && (pulse_cycles == 0 || pulse_frozen != pulse_cycles))
+        fail("flush: a leaf was high in a cycle of the short flush");
+      if (flush_pulse == "window" && pulse_window == 0)
+        fail("flush: no cycle of the short flush had the lead low and the leaves high");
+    end
 
     // Inputs are ready from the cycle after the write, the LLR beat stays presented
     repeat (32) begin
       @(posedge clk);
-      if (s_axis_chan_tready !== 1'b1 || s_axis_vec_tready !== 1'b1)
+      if (flush_pulse == "" && (s_axis_chan_tready !== 1'b1 || s_axis_vec_tready !== 1'b1))
         fail($sformatf(
              "flush: input tready low in cycle %0d (channel %b, vector %b)",
              cycle,
@@ -1287,14 +1358,21 @@ module lsd_tb;
            llr_sink.received() - epochs[e].llr_base,
            epochs[e].taken
            ));
-    forever begin
+    if (flush_pulse != "") begin
+      // FLUSH is already clear, so the block is idle with both banks FREE and FLUSHED low
       read_register(RegStatus, status);
-      if (status[5] || polls == 1000) break;
-      polls++;
+      if (status[5:0] != 6'b00_0000)
+        fail($sformatf("flush: STATUS 0x%08h, expected idle with both banks FREE", status));
+    end else begin
+      forever begin
+        read_register(RegStatus, status);
+        if (status[5] || polls == 1000) break;
+        polls++;
+      end
+      if (status[5:0] != 6'b10_0000)
+        fail($sformatf("flush: STATUS 0x%08h, expected FLUSHED with both banks FREE", status));
+      write_register(RegCtrl, 32'h0, 1'b0);
     end
-    if (status[5:0] != 6'b10_0000)
-      fail($sformatf("flush: STATUS 0x%08h, expected FLUSHED with both banks FREE", status));
-    write_register(RegCtrl, 32'h0, 1'b0);
     expect_register(RegStatus, 32'h0000_0020, 32'h0, "FLUSHED after FLUSH is cleared");
     epoch_over = 1;
   endtask
@@ -1426,6 +1504,9 @@ module lsd_tb;
     void'($value$plusargs("gaps=%d", gap_percent));
     void'($value$plusargs("timeout=%d", timeout));
     void'($value$plusargs("rate=%d", required_rate));
+    void'($value$plusargs("flush_pulse=%s", flush_pulse));
+    if (flush_pulse != "" && flush_pulse != "frozen" && flush_pulse != "window")
+      $fatal(1, "lsd_tb: +flush_pulse must be frozen or window");
     if (ready_mode == "random") random_ready = 1;
     else if (ready_mode != "high") $fatal(1, "lsd_tb: +tready must be high or random");
     if (gap_percent < 0 || gap_percent > 90) $fatal(1, "lsd_tb: +gaps must be 0 to 90");

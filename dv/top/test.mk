@@ -89,3 +89,17 @@ $(eval $(call top_test,top_errors))
 $(eval $(call top_test,top_error_short))
 $(eval $(call top_test,top_flush))
 $(eval $(call top_test,top_reset))
+
+# FLUSH set and cleared back to back at 1x1 QPSK, once with every leaf of the advance tree low and
+# once while the lead is low and the leaves are still high
+TESTS += top_flush_pulse_frozen top_flush_pulse_window
+.PHONY: test-top_flush_pulse_frozen test-top_flush_pulse_window
+test-top_flush_pulse_frozen:
+	@dv/scripts/run_test.sh top_flush_pulse_frozen $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_flush_pulse TOP_TEST=top_flush_pulse_frozen TOP_SEED=1 \
+	  TOP_ARGS="+tready=high +flush_pulse=frozen"
+
+test-top_flush_pulse_window:
+	@dv/scripts/run_test.sh top_flush_pulse_window $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_flush_pulse TOP_TEST=top_flush_pulse_window TOP_SEED=1 \
+	  TOP_ARGS="+tready=high +flush_pulse=window"
