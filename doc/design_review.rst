@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in it and who had only the
 requirements and the plan. They worked concrete cases through it and reported only faults they could
 show. A second review of the plan added the cases R1 to R5. Every fault below was fixed in the
-specification before the RTL was written, and the last column names the test or run that covers it.
+specification before the RTL was written, and the last column names the test or run that covers it. The
+rows AR1 to AR4 come from a later review of the change that carries advance through a registered
+tree, and were fixed in the documents, the tests and the checkers.
 
 .. list-table::
    :header-rows: 1
@@ -90,6 +92,26 @@ specification before the RTL was written, and the last column names the test or 
      - A channel job that ends in a partial matrix never makes its bank READY, so its vectors hang the input.
      - An end-of-job marker follows the last matrix through the QR unit in order, also when that matrix is dropped.
      - jobs_chan and top_error_short (a job whose last matrix is cut short still turns READY and its vectors are flagged).
+   * - AR1
+     - medium
+     - With 1x1 QPSK at II = 1 and tready low from a fill of one, the lead drops when the fill reaches six but the leaves stay high for two more cycles, so the fill reaches eight and s_axis_vec_tready drops two cycles later than the documents said (advance low while the buffer holds six or more). On restart it rises two cycles later as well, so a model written from the documents is two cycles early both ways.
+     - The microarchitecture and interface documents now say that advance in cycle t is low when the buffer held six beats or more in cycle t - 2 and that the buffer fills to eight, with this freeze and restart as the example.
+     - vecpath_outbuf (the lead against fill < 6 in every cycle, the leaf as the lead two cycles later, the fill reaching eight), advance_level_a and advance_delay_a of the output buffer checker, the output-latency proof (make formal).
+   * - AR2
+     - medium
+     - The output buffer's testbench checked advance against fill < 6 and required the highest fill to be exactly six, which fails once the leaf is the lead delayed by two cycles. Tying the leaf to the lead instead would pass without ever driving the buffer past six.
+     - The testbench delays the lead by two cycles into the leaf, checks the lead against fill < 6, freezes its back-end model and the writes with the leaf, and requires the fill to reach eight. A second run holds tready high for one cycle and low for one or two around the limit.
+     - vecpath_outbuf and vecpath_outbuf_toggle.
+   * - AR3
+     - low
+     - The buffer now reaches seven and eight beats, which no test had covered. A fill count of three bits or a full flag taken from the pointers alone would turn eight into empty, and a lead registered from the current fill rather than the next one would let the fill reach nine.
+     - The lead is registered from the next fill (after this cycle's write and pop), as the microarchitecture document states, and the fill count has four bits. The checker compares the fill with its own count of writes and pops and asserts that no beat is written at eight and that the fill never exceeds eight. The limit stays at six, without a spare entry.
+     - vecpath_outbuf (fill of eight reached, model fill never above eight), model_fill_a, model_not_full_a, no_write_when_full_a and fill_bound_a of the output buffer checker, the output-latency proof with the same two rules (make formal).
+   * - AR4
+     - medium
+     - FLUSH set and cleared back to back while the path is frozen: the leaves are low in every flush cycle, so a register that cleared its valid bit only under its enable would keep its beat and push it into the next job.
+     - Every valid bit of the vector path already clears on flush ahead of its enable. The microarchitecture document now states this, and a bound checker asserts that no valid bit of the store read, the rotation unit, the dispatcher, the cores (slots, root enumerator, metric unit, select and merge registers, candidate store) and the back end is set in the cycle after a flush cycle.
+     - top_flush_pulse_frozen (every leaf low in every flush cycle) and top_flush_pulse_window (the lead low and the leaves high in a flush cycle), flush_clears_a of lsd_flush_checker in every top-level test, vecpath_outbuf (flush cycles in both states required).
 
 The reviewers also worked these cases through without finding a fault: P = 70 and II = 9 at 4x4
 256-QAM with K = 10, with both early issues always possible; II = 1 for single-stream jobs; the
