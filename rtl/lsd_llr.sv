@@ -27,6 +27,7 @@ module lsd_llr
   localparam int unsigned LOW_PRODUCT_W = LOW_W + INV_NV_W;
   localparam int unsigned HIGH_PRODUCT_W = HIGH_W + INV_NV_W;
   localparam int unsigned PRODUCT_W = DIFF_W + INV_NV_W;
+  localparam int unsigned MIN_HIGH_W = METRIC_W - LOW_W;
   localparam int unsigned HALF_W = 10;
   localparam int unsigned SIDES = 2;
 
@@ -45,6 +46,12 @@ module lsd_llr
     logic [SUB_W-1:0]            subcarrier;
     logic                        vector_last;
   } stream_info_t;
+
+  typedef struct packed {
+    logic [HIGH_W-1:0]        high;
+    logic [LOW_PRODUCT_W-1:0] low_product;
+    logic                     low_nonzero;
+  } split_diff_t;
 
   // Fields for the trace-back only
   logic unused_side;
@@ -179,11 +186,27 @@ module lsd_llr
     end
   end
 
+  // Low half of the difference
+  // The 41-bit difference is split at bit LOW_W. The low half and its borrow are formed here,
+  // after the one-hot selects, and the high half takes the borrow in the next stage.
+  logic [LANES_PER_STREAM-1:0][LOW_W:0] low_diff_s4;
+  logic [LANES_PER_STREAM-1:0][SIDES-1:0][MIN_HIGH_W-1:0] min_high_s4;
+
+  always_comb begin
+    for (int unsigned q = 0; q < LANES_PER_STREAM; q++) begin
+      low_diff_s4[q] = {1'b0, side_min_s4[q][1][LOW_W-1:0]} - {1'b0, side_min_s4[q][0][LOW_W-1:0]};
+      for (int unsigned b = 0; b < SIDES; b++) begin
+        min_high_s4[q][b] = side_min_s4[q][b][METRIC_W-1:LOW_W];
+      end
+    end
+  end
+
   // Stage 5
   logic valid_s5;
   stream_info_t info_s5;
   logic [INV_NV_W-1:0] inv_nv_s5;
-  logic [LANES_PER_STREAM-1:0][SIDES-1:0][METRIC_W-1:0] min_s5;
+  logic [LANES_PER_STREAM-1:0][SIDES-1:0][MIN_HIGH_W-1:0] min_high_s5;
+  logic [LANES_PER_STREAM-1:0][LOW_W:0] low_diff_s5;
   logic [LANES_PER_STREAM-1:0][SIDES-1:0] found_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,17 +223,26 @@ module lsd_llr
     if (advance && stream_valid_s4) begin
       info_s5 <= info_s4;
       inv_nv_s5 <= inv_nv_s4;
-      min_s5 <= side_min_s4;
+      min_high_s5 <= min_high_s4;
+      low_diff_s5 <= low_diff_s4;
       found_s5 <= side_found_s4;
     end
   end
 
-  // Metric difference
-  logic [LANES_PER_STREAM-1:0][DIFF_W-1:0] diff_s5;
+  // High half of the difference and low partial product
+  // The low partial product needs only the low half, so it is formed here and the next stage
+  // holds the high multiply alone.
+  split_diff_t [LANES_PER_STREAM-1:0] diff_s5;
 
   always_comb begin
     for (int unsigned q = 0; q < LANES_PER_STREAM; q++) begin
-      diff_s5[q] = $unsigned(DIFF_W'($signed(min_s5[q][1])) - DIFF_W'($signed(min_s5[q][0])));
+      logic [HIGH_W-1:0] borrow;
+      borrow = HIGH_W'(low_diff_s5[q][LOW_W]);
+      diff_s5[q].high = HIGH_W'($signed(min_high_s5[q][1])) - HIGH_W'($signed(min_high_s5[q][0])) -
+          borrow;
+      diff_s5[q].low_product = LOW_PRODUCT_W'(low_diff_s5[q][LOW_W-1:0]) *
+          LOW_PRODUCT_W'(inv_nv_s5);
+      diff_s5[q].low_nonzero = |low_diff_s5[q][LOW_W-1:0];
     end
   end
 
@@ -218,7 +250,7 @@ module lsd_llr
   logic valid_s6;
   stream_info_t info_s6;
   logic [INV_NV_W-1:0] inv_nv_s6;
-  logic [LANES_PER_STREAM-1:0][DIFF_W-1:0] diff_s6;
+  split_diff_t [LANES_PER_STREAM-1:0] diff_s6;
   logic [LANES_PER_STREAM-1:0][SIDES-1:0] found_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -240,9 +272,9 @@ module lsd_llr
     end
   end
 
-  // Scaling, two partial products
-  // The 40 x 16 product is split at bit LOW_W of the difference, so each half is about a 20 x 16
-  // multiply and the partial products are added in the next stage.
+  // Scaling, high partial product
+  // The 41 x 16 product is split at bit LOW_W of the difference, so each half is about a 20 x 16
+  // multiply in a stage of its own, and the partial products are added in the next stage.
   logic [LANES_PER_STREAM-1:0][ LOW_PRODUCT_W-1:0] low_product_s6;
   logic [LANES_PER_STREAM-1:0][HIGH_PRODUCT_W-1:0] high_product_s6;
 
@@ -251,10 +283,10 @@ module lsd_llr
       logic signed [HIGH_W-1:0] high_part;
       logic signed [HIGH_W-1:0] scale;
       logic signed [HIGH_PRODUCT_W-1:0] high_product;
-      high_part = $signed(diff_s6[q][DIFF_W-1:LOW_W]);
+      high_part = $signed(diff_s6[q].high);
       scale = $signed(HIGH_W'(inv_nv_s6));
       high_product = high_part * scale;
-      low_product_s6[q] = LOW_PRODUCT_W'(diff_s6[q][LOW_W-1:0]) * LOW_PRODUCT_W'(inv_nv_s6);
+      low_product_s6[q] = diff_s6[q].low_product;
       high_product_s6[q] = $unsigned(high_product);
     end
   end
@@ -267,8 +299,8 @@ module lsd_llr
 
   always_comb begin
     for (int unsigned q = 0; q < LANES_PER_STREAM; q++) begin
-      one_ahead_s6[q]  = diff_s6[q][DIFF_W-1];
-      zero_ahead_s6[q] = !diff_s6[q][DIFF_W-1] && |diff_s6[q];
+      one_ahead_s6[q] = diff_s6[q].high[HIGH_W-1];
+      zero_ahead_s6[q] = !diff_s6[q].high[HIGH_W-1] && (|diff_s6[q].high || diff_s6[q].low_nonzero);
     end
   end
 
