@@ -34,6 +34,7 @@ module lsd_bank_ctrl
     output logic     vec_bank_ok,
     output logic     vec_bank,
     output lsd_cfg_t vec_cfg,
+    output lsd_cfg_t vec_cfg_next,
     input  logic     vec_bank_release,
     input  logic     vec_release_bank,
 
@@ -47,6 +48,7 @@ module lsd_bank_ctrl
   lsd_bank_state_e [1:0] state_q;
   logic [1:0][JOB_W-1:0] owner_q;
   lsd_cfg_t [1:0] cfg_q;
+  lsd_cfg_t [1:0] cfg_d;
   logic [1:0] bank_clear_q;
   logic chan_job_done_q;
 
@@ -122,6 +124,7 @@ module lsd_bank_ctrl
     end
 
     assign start_enable = !flush && start && (state_q[bank] == BANK_FREE);
+    assign cfg_d[bank]  = start_enable ? chan_job_cfg : cfg_q[bank];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -175,6 +178,12 @@ module lsd_bank_ctrl
   assign vec_bank_ok = ((state_q[vec_bank] == BANK_READY) || (state_q[vec_bank] == BANK_ACTIVE)) &&
       (owner_q[vec_bank] == vec_job_q);
   assign vec_cfg = cfg_q[vec_bank];
+
+  // Configuration of the next cycle, for the dispatcher's schedule lookup
+  logic vec_bank_next;
+
+  assign vec_bank_next = vec_job_enable ? vec_job_d[0] : vec_job_q[0];
+  assign vec_cfg_next = cfg_d[vec_bank_next];
 
   assign bank_clear = bank_clear_q;
   assign chan_job_done = chan_job_done_q;

@@ -3,7 +3,8 @@
 // A vector beat is accepted when its bank is ready and the acceptance rule holds against the
 // vectors before it. We keep, for each rule, down-counters of advance cycles that reach zero when
 // an earlier vector stops blocking, so tready is a compare of counters against the figures of the
-// next vector's configuration. The accepted vector reads its channel entry, goes through the
+// next vector's configuration. Those figures are looked up a cycle early from the configuration the
+// bank control will show next, which keeps the schedule table off the tready path. The accepted vector reads its channel entry, goes through the
 // rotation to its core, and waits in the collection queue until its list is taken from the core's
 // candidate store into the back end.
 module lsd_dispatch
@@ -32,6 +33,7 @@ module lsd_dispatch
     input  logic     vec_bank_ok,
     input  logic     vec_bank,
     input  lsd_cfg_t vec_cfg,
+    input  lsd_cfg_t vec_cfg_next,
     output logic     vec_accept,
     output logic     vec_first,
     output logic     vec_last,
@@ -101,6 +103,13 @@ module lsd_dispatch
 
   typedef sched_t [NUM_SCHED-1:0] sched_table_t;
 
+  // Bounds of rules 2 to 4, which follow from Nt alone
+  typedef struct packed {
+    logic [TIME_W-1:0] slot;
+    logic [TIME_W-1:0] buffer;
+    logic [TIME_W-1:0] core;
+  } limit_t;
+
   typedef struct packed {
     logic                 last;
     logic                 bank;
@@ -153,6 +162,20 @@ module lsd_dispatch
 
   localparam sched_table_t SCHED = build_sched();
 
+  // Nt of 4 wraps to index 3
+  function automatic sched_t sched_of(input logic [1:0] nt, input lsd_mod_e modulation,
+                                      input logic [3:0] k);
+    return SCHED[{nt-2'd1, modulation, k}];
+  endfunction
+
+  function automatic limit_t limit_of(input logic [2:0] nt);
+    limit_t limit;
+    limit.slot   = TIME_W'(nt) + TIME_W'(SLOT_MARGIN);
+    limit.buffer = TIME_W'(nt) + TIME_W'(BUFFER_MARGIN);
+    limit.core   = TIME_W'(nt) + TIME_W'(CORE_MARGIN);
+    return limit;
+  endfunction
+
   // Latency must fit the down-counters and the collection time
   if (calc_l(MAX_NT, MOD_QAM256, MAX_K) >= (1 << TIME_W)) begin : g_time_check
     $error("TIME_W too small for the largest latency");
@@ -160,8 +183,9 @@ module lsd_dispatch
 
   // Acceptance
   sched_t sched;
-  logic [2:0] next_nt;
-  logic [TIME_W-1:0] nt_wide;
+  sched_t sched_q;
+  limit_t limit_q;
+  logic next_nt_odd;
   logic rule_ok;
   logic ready;
   logic accept;
@@ -219,16 +243,31 @@ module lsd_dispatch
   endfunction
 
   // Figures of the next vector's configuration
-  assign next_nt = vec_cfg.nt;
-  assign nt_wide = TIME_W'(next_nt);
-  assign sched = SCHED[{next_nt[1:0]-2'd1, vec_cfg.modulation, vec_cfg.k}];
+  // The bank control gives the configuration of the following cycle, so these registers always
+  // hold the figures of vec_cfg. They load in every cycle, frozen or not, as vec_cfg does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_q <= sched_of(CFG_RESET.nt[1:0], CFG_RESET.modulation, CFG_RESET.k);
+      limit_q <= limit_of(CFG_RESET.nt);
+    end else begin
+      sched_q <= sched_of(vec_cfg_next.nt[1:0], vec_cfg_next.modulation, vec_cfg_next.k);
+      limit_q <= limit_of(vec_cfg_next.nt);
+    end
+  end
+
+  assign next_nt_odd = vec_cfg.nt[0];
+
+  // Fields of the next configuration that set no figure
+  logic unused_cfg_next;
+  assign unused_cfg_next = ^{vec_cfg_next.llr_clip, vec_cfg_next.llr_shift, vec_cfg_next.nr};
+  assign sched = sched_q;
 
   // Rules 1 to 5 of the acceptance, against the previous vector, the previous two of the same slot
   // and the previous one of the same core
   assign rule_ok = (ii_left_q == '0) &&
-      (slot_left_q[2*NUM_CORES-1] <= nt_wide + TIME_W'(SLOT_MARGIN)) &&
-      (slot_left_q[4*NUM_CORES-1] <= nt_wide + TIME_W'(BUFFER_MARGIN)) &&
-      (root_left_q[NUM_CORES-1] <= nt_wide + TIME_W'(CORE_MARGIN)) &&
+      (slot_left_q[2*NUM_CORES-1] <= limit_q.slot) &&
+      (slot_left_q[4*NUM_CORES-1] <= limit_q.buffer) &&
+      (root_left_q[NUM_CORES-1] <= limit_q.core) &&
       (beat_left_q <= sched.beat_slack);
 
   assign ready = advance && vec_bank_ok && !flush && rule_ok;
@@ -240,7 +279,7 @@ module lsd_dispatch
   assign vec_last = accept && s_axis_vec_tlast;
 
   // The slot starts on its own parity, one cycle late when t + 12 has the other one
-  assign join_phase_wait = time_q[0] ^ next_nt[0] ^ slot_q;
+  assign join_phase_wait = time_q[0] ^ next_nt_odd ^ slot_q;
 
   // Advance cycle count, its parity is the slot phase
   always_ff @(posedge clk or negedge rst_n) begin

@@ -83,6 +83,7 @@ module lsd_top
   logic                                                     vec_bank_ok;
   logic                                                     vec_bank;
   lsd_cfg_t                                                 vec_cfg;
+  lsd_cfg_t                                                 vec_cfg_next;
   logic                                                     vec_accept;
   logic                                                     vec_first;
   logic                                                     vec_last;
@@ -205,6 +206,7 @@ module lsd_top
       .vec_bank_ok     (vec_bank_ok),
       .vec_bank        (vec_bank),
       .vec_cfg         (vec_cfg),
+      .vec_cfg_next    (vec_cfg_next),
       .vec_bank_release(vec_bank_release),
       .vec_release_bank(vec_release_bank),
       .bank_state      (bank_state),
@@ -260,6 +262,7 @@ module lsd_top
       .vec_bank_ok        (vec_bank_ok),
       .vec_bank           (vec_bank),
       .vec_cfg            (vec_cfg),
+      .vec_cfg_next       (vec_cfg_next),
       .vec_accept         (vec_accept),
       .vec_first          (vec_first),
       .vec_last           (vec_last),

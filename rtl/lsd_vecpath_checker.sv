@@ -25,6 +25,9 @@ module lsd_vecpath_checker
     input logic     [           2:0] vec_nt,
     input lsd_mod_e                  vec_modulation,
     input logic     [           3:0] vec_k,
+    input logic     [           2:0] vec_next_nt,
+    input lsd_mod_e                  vec_next_modulation,
+    input logic     [           3:0] vec_next_k,
     input logic                      vec_accept,
     input logic                      ready,
     input logic                      rule_ok,
@@ -355,6 +358,20 @@ module lsd_vecpath_checker
   queue_no_underflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> (queue_count_q != '0));
 
+  // The schedule figures are looked up from the configuration announced a cycle before, and from
+  // the reset configuration in the first cycle after reset
+  cfg_after_reset_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) |-> ({vec_nt, vec_modulation, vec_k} == {CFG_RESET.nt, CFG_RESET.modulation, CFG_RESET.k}));
+
+  cfg_next_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ({vec_nt, vec_modulation, vec_k} == $past(
+      {vec_next_nt, vec_next_modulation, vec_next_k}
+  )));
+
   // Frozen while advance is low
   frozen_a :
   assert property (@(posedge clk) disable iff (!rst_n) (!advance && !flush) |=> $stable(
@@ -383,6 +400,9 @@ bind lsd_dispatch lsd_vecpath_checker #(
     .vec_nt(vec_cfg.nt),
     .vec_modulation(vec_cfg.modulation),
     .vec_k(vec_cfg.k),
+    .vec_next_nt(vec_cfg_next.nt),
+    .vec_next_modulation(vec_cfg_next.modulation),
+    .vec_next_k(vec_cfg_next.k),
     .vec_accept(vec_accept),
     .ready(ready),
     .rule_ok(rule_ok),

@@ -61,8 +61,22 @@ module lsd_accept_formal
   // the dispatcher, so these counts in clock cycles are the same counts in advance cycles.
   always_comb assume (advance);
 
+  // The configuration is chosen a cycle ahead, as the bank control announces it, and starts from
+  // configuration A after reset
+  logic cfg_select_q;
   lsd_cfg_t vec_cfg;
-  assign vec_cfg = cfg_select ? CFG_B : CFG_A;
+  lsd_cfg_t vec_cfg_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_select_q <= 1'b0;
+    end else begin
+      cfg_select_q <= cfg_select;
+    end
+  end
+
+  assign vec_cfg = cfg_select_q ? CFG_B : CFG_A;
+  assign vec_cfg_next = cfg_select ? CFG_B : CFG_A;
 
   logic s_axis_vec_tready;
   logic vec_accept;
@@ -106,6 +120,7 @@ module lsd_accept_formal
       .vec_bank_ok        (vec_bank_ok),
       .vec_bank           (vec_bank),
       .vec_cfg            (vec_cfg),
+      .vec_cfg_next       (vec_cfg_next),
       .vec_accept         (vec_accept),
       .vec_first          (vec_first),
       .vec_last           (vec_last),
@@ -160,7 +175,7 @@ module lsd_accept_formal
 
   always_comb begin
     lsd_timing_t timing;
-    timing = cfg_select ? timing_b : timing_a;
+    timing = cfg_select_q ? timing_b : timing_a;
     now_figures.nt = vec_cfg.nt;
     now_figures.p = timing.p;
     now_figures.s1 = timing.s1;
@@ -322,5 +337,24 @@ module lsd_accept_formal
 
   counters_a :
   assert property (@(posedge clk) !rst_n || counters_ok);
+
+  // Lemma for the induction: the dispatcher's registered figures are those of vec_cfg
+  logic figures_ok;
+
+  always_comb begin
+    logic [8:0] nt;
+    nt = 9'(now_figures.nt);
+    figures_ok = (dut.sched_q.ii_left == 9'(now_figures.ii) - 9'd1) &&
+        (dut.sched_q.beat_left == now_figures.l - 9'd1) &&
+        (dut.sched_q.slot_left == nt + 9'd17 + 9'(2 * now_figures.p)) &&
+        (dut.sched_q.root_left == nt + 9'd5 + 9'((32'(now_figures.s1) + 1) / 2)) &&
+        (dut.sched_q.beat_slack == now_figures.l - nt) &&
+        (dut.sched_q.collect_wait == now_figures.l - nt - 9'd10) &&
+        (dut.limit_q.slot == nt + 9'd19) && (dut.limit_q.buffer == nt + 9'd6) &&
+        (dut.limit_q.core == nt + 9'd6);
+  end
+
+  figures_a :
+  assert property (@(posedge clk) !rst_n || figures_ok);
 
 endmodule

@@ -59,6 +59,7 @@ module lsd_bank_formal
   logic vec_bank_ok;
   logic vec_bank;
   lsd_cfg_t vec_cfg;
+  lsd_cfg_t vec_cfg_next;
   logic vec_bank_release;
   logic vec_release_bank;
   lsd_bank_state_e [1:0] bank_state;
@@ -106,6 +107,7 @@ module lsd_bank_formal
       .vec_bank_ok     (vec_bank_ok),
       .vec_bank        (vec_bank),
       .vec_cfg         (vec_cfg),
+      .vec_cfg_next    (vec_cfg_next),
       .vec_bank_release(vec_bank_release),
       .vec_release_bank(vec_release_bank),
       .bank_state      (bank_state),
@@ -269,6 +271,18 @@ module lsd_bank_formal
                      (state_q[bank] == BANK_FREE) || (bank_state[bank] == BANK_FREE) ||
                      (bank_job[bank] == owner_q[bank]));
   end
+
+  // The configuration announced for the next cycle is the one shown then
+  lsd_cfg_t cfg_next_q;
+  logic running_q;
+
+  always_ff @(posedge clk) begin
+    cfg_next_q <= vec_cfg_next;
+    running_q  <= rst_n;
+  end
+
+  cfg_next_a :
+  assert property (@(posedge clk) !rst_n || !running_q || (vec_cfg == cfg_next_q));
 
   // At most one job ahead on each path, so two banks are enough
   jobs_bound_a :

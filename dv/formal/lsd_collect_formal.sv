@@ -100,6 +100,7 @@ module lsd_collect_formal
       .vec_bank_ok        (vec_bank_ok),
       .vec_bank           (vec_bank),
       .vec_cfg            (CFG),
+      .vec_cfg_next       (CFG),
       .vec_accept         (vec_accept),
       .vec_first          (vec_first),
       .vec_last           (vec_last),

@@ -89,6 +89,7 @@ module tb_lsd_chan
   logic vec_bank_ok;
   logic vec_bank;
   lsd_cfg_t vec_cfg;
+  lsd_cfg_t vec_cfg_next;
   logic vec_bank_release;
   logic vec_release_bank;
   lsd_bank_state_e [1:0] bank_state;
@@ -166,6 +167,7 @@ module tb_lsd_chan
       .vec_bank_ok     (vec_bank_ok),
       .vec_bank        (vec_bank),
       .vec_cfg         (vec_cfg),
+      .vec_cfg_next    (vec_cfg_next),
       .vec_bank_release(vec_bank_release),
       .vec_release_bank(vec_release_bank),
       .bank_state      (bank_state),
@@ -197,6 +199,22 @@ module tb_lsd_chan
       $display("FAIL %0t cycle %0d: %s", $realtime, cycle, message);
     end
   endtask
+
+  // The configuration announced for the next cycle is the one shown then
+  lsd_cfg_t cfg_next_q;
+  bit running_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      if (running_q) begin
+        check(vec_cfg == cfg_next_q, $sformatf("vec_cfg %h, announced %h", vec_cfg, cfg_next_q));
+      end
+      cfg_next_q <= vec_cfg_next;
+      running_q  <= 1'b1;
+    end
+  end
 
   // Expected results
   lsd_qr_in_t expected_items[$];

@@ -27,6 +27,7 @@ module tb_dispatch #(
   logic vec_bank_ok;
   logic vec_bank;
   lsd_cfg_t vec_cfg;
+  lsd_cfg_t vec_cfg_next;
   logic vec_accept;
   logic vec_first;
   logic vec_last;
@@ -104,6 +105,7 @@ module tb_dispatch #(
       .vec_bank_ok        (vec_bank_ok),
       .vec_bank           (vec_bank),
       .vec_cfg            (vec_cfg),
+      .vec_cfg_next       (vec_cfg_next),
       .vec_accept         (vec_accept),
       .vec_first          (vec_first),
       .vec_last           (vec_last),
@@ -300,6 +302,7 @@ module tb_dispatch #(
   int frozen;
   int freeze_percent;
   int next_accept;
+  int offered;
   int next_context;
   int next_collect;
   int next_list;
@@ -309,6 +312,14 @@ module tb_dispatch #(
   bit expect_release_bank;
   bit expect_unloaded;
   longint advance_count;
+
+  // Configuration of the next cycle, as the bank control gives it. The loop below shows the vector
+  // after the last accepted one, so an acceptance now moves it on by one.
+  always_comb begin
+    int index;
+    index = offered + int'(vec_accept);
+    vec_cfg_next = (index < num_vectors) ? vectors[index].cfg : vec_cfg;
+  end
 
   task automatic error(input string message);
     errors++;
@@ -419,6 +430,7 @@ module tb_dispatch #(
     dropped = 0;
     frozen = 0;
     next_accept = 0;
+    offered = 0;
     next_context = 0;
     next_collect = 0;
     next_list = 0;
@@ -545,12 +557,15 @@ module tb_dispatch #(
         s_axis_vec_tlast <= vector.last;
         vec_bank_ok <= (advance_count >= vector.bank_ready);
         vec_bank <= 1'(job % 2);
-        vec_cfg <= vector.cfg;
         if (vector.job % 2 != job % 2) error("testbench job count lost");
       end else begin
         s_axis_vec_tvalid <= 1'b0;
         vec_bank_ok <= 1'b0;
       end
+      if (next_accept < num_vectors) begin
+        vec_cfg <= vectors[next_accept].cfg;
+      end
+      offered <= next_accept;
 
       advance <= ($urandom_range(99) >= freeze_percent);
 
