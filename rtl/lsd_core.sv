@@ -225,6 +225,7 @@ module lsd_core
   logic select_slot;
   logic select_issue;
   tag_t select_tag;
+  logic [3:0] select_rank;
   lsd_entry_t select_parent;
 
   always_comb begin
@@ -238,11 +239,13 @@ module lsd_core
     select_tag.last_vector = ctrl_last_vector[select_slot];
     select_tag.first_vector = ctrl_first_vector[select_slot];
     select_tag.k = ctrl_k[select_slot];
+
+    // An issued rank is below K, and the clamp keeps the other cycles inside the lists too
+    select_rank = (ctrl_rank[select_slot] < 4'(MAX_K)) ? ctrl_rank[select_slot] : '0;
     case (ctrl_source[select_slot])
-      SOURCE_ROOT:
-      select_parent = root_list_q[select_slot][ctrl_buffer[select_slot]][ctrl_rank[select_slot]];
-      SOURCE_ACTIVE: select_parent = list_q[select_slot][ctrl_rank[select_slot]];
-      default: select_parent = frozen_q[select_slot][ctrl_rank[select_slot]];
+      SOURCE_ROOT: select_parent = root_list_q[select_slot][ctrl_buffer[select_slot]][select_rank];
+      SOURCE_ACTIVE: select_parent = list_q[select_slot][select_rank];
+      default: select_parent = frozen_q[select_slot][select_rank];
     endcase
   end
 

@@ -490,7 +490,16 @@ module lsd_dispatch
 
   // Collection queue, in acceptance order, which is also collection order
   assign push = advance && !flush && rot_in_valid;
-  assign head = queue_q[queue_rd_q];
+  // The head is read with one compare per entry, so a depth that is not a power of two is never
+  // read past its end. The read pointer wraps at QUEUE_DEPTH - 1 and never gets there anyway.
+  always_comb begin
+    head = '0;
+    for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (queue_rd_q == QUEUE_PTR_W'(entry)) begin
+        head = queue_q[entry];
+      end
+    end
+  end
   assign pop = advance && !flush && (queue_count_q != '0) && (head.collect == time_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

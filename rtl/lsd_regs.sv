@@ -54,7 +54,9 @@ module lsd_regs
   localparam int unsigned NUM_ERR = 5;
   localparam int unsigned NUM_NT = MAX_NT;
   localparam int unsigned NUM_MOD = 4;
-  localparam int unsigned NUM_K = MAX_K - MIN_K + 1;
+  localparam int unsigned K_W = 4;
+  localparam int unsigned NUM_K = 2 ** K_W;
+  localparam int unsigned ERR_INDEX_W = $clog2(NUM_ERR);
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4C53_4431;
   localparam logic [APB_DATA_W-1:0] PARAMS_VALUE = {
@@ -134,14 +136,17 @@ module lsd_regs
     };
   endfunction
 
-  // Timing figures of every legal configuration
+  // Timing figures of every configuration
+  // The table has a row for every value of the K field, so the read cannot pass its end. Rows
+  // outside the legal range repeat the nearest legal K.
   lsd_timing_t [NUM_NT-1:0][NUM_MOD-1:0][NUM_K-1:0] timing_table;
 
   for (genvar nt = 1; nt <= NUM_NT; nt++) begin : g_timing_nt
     for (genvar modulation = 0; modulation < NUM_MOD; modulation++) begin : g_timing_mod
-      for (genvar k = MIN_K; k <= MAX_K; k++) begin : g_timing_k
-        localparam lsd_timing_t TIMING = timing_of(nt, lsd_mod_e'(modulation), k, NUM_CORES);
-        assign timing_table[nt-1][modulation][k-MIN_K] = TIMING;
+      for (genvar k = 0; k < NUM_K; k++) begin : g_timing_k
+        localparam int unsigned LEGAL_K = (k < MIN_K) ? MIN_K : ((k > MAX_K) ? MAX_K : k);
+        localparam lsd_timing_t TIMING = timing_of(nt, lsd_mod_e'(modulation), LEGAL_K, NUM_CORES);
+        assign timing_table[nt-1][modulation][k] = TIMING;
       end
     end
   end
@@ -164,6 +169,8 @@ module lsd_regs
   entry_word_e setup_entry_word;
   logic setup_cfg_page;
   logic setup_err_word;
+  logic [ERR_INDEX_W-1:0] setup_err_index;
+  logic [COUNT_W-1:0] setup_err_count;
   lsd_cfg_t setup_cfg;
   lsd_cfg_t setup_merged_cfg;
   lsd_timing_t setup_timing;
@@ -175,10 +182,20 @@ module lsd_regs
   assign setup_entry = paddr[7:4];
   assign setup_entry_word = entry_word_e'(paddr[3:2]);
   assign setup_err_word = (setup_word >= WORD_ERR_FIRST) && (setup_word <= WORD_ERR_LAST);
+  assign setup_err_index = ERR_INDEX_W'(setup_word - WORD_ERR_FIRST);
+
+  // Error counter read, one compare per counter so the index never passes the array
+  always_comb begin
+    setup_err_count = '0;
+    for (int unsigned counter = 0; counter < NUM_ERR; counter++) begin
+      if (setup_err_index == ERR_INDEX_W'(counter)) begin
+        setup_err_count = err_count_q[counter];
+      end
+    end
+  end
 
   assign setup_cfg = cfg_q[setup_entry];
-  assign setup_timing = timing_table[2'(setup_cfg.nt - 3'd1)][setup_cfg.modulation]
-      [setup_cfg.k - 4'(MIN_K)];
+  assign setup_timing = timing_table[2'(setup_cfg.nt-3'd1)][setup_cfg.modulation][setup_cfg.k];
 
   // Entry after the write, byte strobes applied
   always_comb begin
@@ -229,7 +246,7 @@ module lsd_regs
       endcase
     end else if (setup_err_word) begin
       setup_request.target = TARGET_ERR;
-      setup_request.rdata  = APB_DATA_W'(err_count_q[setup_request.index]);
+      setup_request.rdata  = APB_DATA_W'(setup_err_count);
     end else begin
       case (setup_word)
         WORD_ID: begin

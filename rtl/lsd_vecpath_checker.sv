@@ -36,6 +36,8 @@ module lsd_vecpath_checker
     input logic                     push,
     input logic                     pop,
     input logic [QUEUE_COUNT_W-1:0] queue_count_q,
+    input logic [             31:0] queue_rd_pointer,
+    input logic [             31:0] queue_wr_pointer,
     input logic [        SUB_W-1:0] head_subcarrier,
     input logic                     head_last,
     input logic [       CORE_W-1:0] head_core,
@@ -358,6 +360,12 @@ module lsd_vecpath_checker
   queue_no_underflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> (queue_count_q != '0));
 
+  queue_rd_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_rd_pointer < QUEUE_DEPTH);
+
+  queue_wr_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_wr_pointer < QUEUE_DEPTH);
+
   // The schedule figures are looked up from the configuration announced a cycle before, and from
   // the reset configuration in the first cycle after reset
   cfg_after_reset_a :
@@ -409,6 +417,8 @@ bind lsd_dispatch lsd_vecpath_checker #(
     .push(push),
     .pop(pop),
     .queue_count_q(queue_count_q),
+    .queue_rd_pointer(32'(queue_rd_q)),
+    .queue_wr_pointer(32'(queue_wr_q)),
     .head_subcarrier(head.side.subcarrier),
     .head_last(head.side.last),
     .head_core(head.core),
