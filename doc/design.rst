@@ -333,3 +333,10 @@ The unit takes one stream (eight lanes) per cycle, so a vector uses it for ``Nt`
 list arrives we compare every pair of corrected metrics once (66 comparisons for 12 candidates).
 Each lane then picks the minimum on each bit value with a one-hot select, which is shallower than
 a tree of compare-selects and gives the same value.
+
+The difference of the two minima is 41 bits wide. As a subtract of its own it filled a whole
+stage, and both partial products of the scaling shared the next one, so we split the difference at
+bit 20. The low half and its borrow are formed right after the selects, the high half and the low
+partial product (20 x 16) in the next stage, and the high partial product (21 x 16) in the stage
+after. The two partial products are added in the following stage, and the last one rounds and
+saturates. The number of stages is unchanged.

@@ -78,7 +78,8 @@ Bank states, owning jobs and both job numbers. Events in: ``chan_job_start``, ``
 with ``qr_done_bank``, ``vec_accept`` with ``vec_first`` and ``vec_last``, ``vec_bank_release``
 with its bank, ``flush``. Outputs: ``chan_bank_free``, ``chan_bank``, ``vec_bank_ok`` (the current
 vector job's bank is READY or ACTIVE for it), ``vec_bank``, ``vec_cfg`` (its configuration),
-``bank_clear`` (one pulse per bank when it leaves FREE), the states and jobs for STATUS.
+``vec_cfg_next`` (the configuration that ``vec_cfg`` will show in the next cycle), ``bank_clear``
+(one pulse per bank when it leaves FREE), the states and jobs for STATUS.
 
 lsd_qr and lsd_rsqrt
 ~~~~~~~~~~~~~~~~~~~~
@@ -113,6 +114,12 @@ core and slot assignment, the store read, the side data (``lsd_side_t``) delay l
 bus to the cores (``core_ctx_valid`` per core, ``core_ctx_slot``, ``core_ctx``), the collection
 queue of (core, slot, side data, collection time) and the candidate mux into ``lsd_backend``.
 Pulses ``vec_accept``, ``vec_bank_release`` and ``err_unloaded``. Keeps ``phase``.
+
+The figures of the acceptance rule (the schedule row of the next vector's configuration and the
+bounds that follow from ``Nt``) are registered from ``vec_cfg_next`` in every cycle, whatever
+``advance`` is, so they always belong to ``vec_cfg``. ``s_axis_vec_tready`` is then a compare of
+registers gated by ``advance``, ``vec_bank_ok`` and ``flush``, and the schedule table stays off the
+port path.
 
 lsd_core
 ~~~~~~~~
