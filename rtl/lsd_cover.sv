@@ -163,9 +163,9 @@ bind lsd_dispatch lsd_dispatch_cover u_dispatch_cover (
     .presented(s_axis_vec_tvalid && advance && vec_bank_ok && !flush),
     .rule_met({
       beat_left_q <= sched.beat_slack,
-      root_left_q[NUM_CORES-1] <= nt_wide + TIME_W'(CORE_MARGIN),
-      slot_left_q[4*NUM_CORES-1] <= nt_wide + TIME_W'(BUFFER_MARGIN),
-      slot_left_q[2*NUM_CORES-1] <= nt_wide + TIME_W'(SLOT_MARGIN),
+      root_left_q[NUM_CORES-1] <= limit_q.core,
+      slot_left_q[4*NUM_CORES-1] <= limit_q.buffer,
+      slot_left_q[2*NUM_CORES-1] <= limit_q.slot,
       ii_left_q == '0
     })
 );
