@@ -58,6 +58,25 @@ module lsd_collect_formal
   // the dispatcher, so these counts in clock cycles are the same counts in advance cycles.
   always_comb assume (advance);
 
+  // As the bank control does, the configuration shows the reset value in the first cycle after
+  // reset, when no bank is ready, and CFG from then on
+  logic shown_q;
+  lsd_cfg_t vec_cfg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_q <= 1'b0;
+    end else begin
+      shown_q <= 1'b1;
+    end
+  end
+
+  assign vec_cfg = shown_q ? CFG : CFG_RESET;
+
+  always_comb begin
+    if (!shown_q) assume (!vec_bank_ok);
+  end
+
   logic s_axis_vec_tready;
   logic vec_accept;
   logic vec_first;
@@ -99,7 +118,7 @@ module lsd_collect_formal
       .s_axis_vec_tlast   (s_axis_vec_tlast),
       .vec_bank_ok        (vec_bank_ok),
       .vec_bank           (vec_bank),
-      .vec_cfg            (CFG),
+      .vec_cfg            (vec_cfg),
       .vec_cfg_next       (CFG),
       .vec_accept         (vec_accept),
       .vec_first          (vec_first),
@@ -345,5 +364,23 @@ module lsd_collect_formal
 
   tracked_wait_a :
   assert property (@(posedge clk) !rst_n || !tracked_q || 32'(wait_q) < OFFSET);
+
+  // Lemma for the induction: the dispatcher's registered figures are those of CFG
+  localparam lsd_timing_t TIMING = timing_of(NT, lsd_mod_e'(MODULATION), K, NUM_CORES);
+  localparam logic [TIME_W-1:0] NT_WIDE = TIME_W'(NT);
+
+  logic figures_ok;
+
+  assign figures_ok = (dut.sched_q.ii_left == TIME_W'(TIMING.ii) - 9'd1) &&
+      (dut.sched_q.beat_left == TIME_W'(TIMING.l) - 9'd1) &&
+      (dut.sched_q.slot_left == NT_WIDE + 9'd17 + TIME_W'(2 * TIMING.p)) &&
+      (dut.sched_q.root_left == NT_WIDE + 9'd5 + TIME_W'((32'(TIMING.s1) + 1) / 2)) &&
+      (dut.sched_q.beat_slack == TIME_W'(TIMING.l) - NT_WIDE) &&
+      (dut.sched_q.collect_wait == TIME_W'(TIMING.l) - NT_WIDE - 9'd10) &&
+      (dut.limit_q.slot == NT_WIDE + 9'd19) && (dut.limit_q.buffer == NT_WIDE + 9'd6) &&
+      (dut.limit_q.core == NT_WIDE + 9'd6);
+
+  figures_a :
+  assert property (@(posedge clk) !rst_n || !shown_q || figures_ok);
 
 endmodule
