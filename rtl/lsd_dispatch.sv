@@ -223,6 +223,7 @@ module lsd_dispatch
   logic [QUEUE_PTR_W-1:0] queue_rd_q;
   logic [QUEUE_COUNT_W-1:0] queue_count_q;
   queue_entry_t head;
+  lsd_cand_list_t head_list;
   logic push;
   logic pop;
 
@@ -538,6 +539,16 @@ module lsd_dispatch
   end
 
   // Candidate mux into the back end input register
+  // One compare per core, so that a single core is never read past its end
+  always_comb begin
+    head_list = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (head.core == CORE_W'(c)) begin
+        head_list = cand_list[c][head.slot];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       be_valid_q <= 1'b0;
@@ -550,7 +561,7 @@ module lsd_dispatch
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      be_list_q <= cand_list[head.core][head.slot];
+      be_list_q <= head_list;
       be_side_q <= head.side;
     end
   end

@@ -95,7 +95,19 @@ module lsd_ram_sp #(
       end
     end
 
-    assign rd_data = row_data[row_q][WIDTH-1:0];
+    // One compare per row, so that a row count that is not a power of two is never read past
+    logic [WIDTH-1:0] rd_row;
+
+    always_comb begin
+      rd_row = '0;
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        if (row_q == ROW_W'(r)) begin
+          rd_row = row_data[r][WIDTH-1:0];
+        end
+      end
+    end
+
+    assign rd_data = rd_row;
 
   end
 
