@@ -422,12 +422,14 @@ def figures(nt, modulation, k, num_cores=NUM_CORES):
 
 # Acceptance
 
-def schedule(vectors, num_cores=NUM_CORES):
+def schedule(vectors, num_cores=NUM_CORES, parity=0):
     """Acceptance and due cycles of vectors presented in order with advance always high.
 
     Every item has "cfg" (nt, modulation, k) and optionally "present", the cycle its beat is
     first presented (None: in the cycle after the previous acceptance, or cycle 0), and
-    "bank_ready", the first cycle its bank is READY or ACTIVE for its job (default 0).
+    "bank_ready", the first cycle its bank is READY or ACTIVE for its job (default 0). Cycles are
+    counted from the first vector's numbering, and parity is the advance cycle count of cycle 0
+    modulo 2. "held" lists the conditions that alone held the presented vector back in a cycle.
     """
     done = []
     for number, vector in enumerate(vectors):
@@ -439,27 +441,79 @@ def schedule(vectors, num_cores=NUM_CORES):
         present = vector.get("present")
         if present is None:
             present = done[-1]["accept"] + 1 if done else 0
-        a = max(present, vector.get("bank_ready", 0))
         previous = done[-1] if done else None
         same_slot = done[number - 2 * num_cores] if number >= 2 * num_cores else None
         before_slot = done[number - 4 * num_cores] if number >= 4 * num_cores else None
         same_core = done[number - num_cores] if number >= num_cores else None
-        if previous:
-            a = max(a, previous["accept"] + previous["ii"],
-                    previous["due"] + nt - latency)
+        a = max(present, vector.get("bank_ready", 0))
+        held = set()
         while True:
             t = a + nt + 6
-            s = t + 12 + ((t + 12 + slot) & 1)
+            s = t + 12 + ((t + 12 + parity + slot) & 1)
+            failed = []
+            if previous and a < previous["accept"] + previous["ii"]:
+                failed.append(1)
             if same_slot and s < same_slot["end"]:
-                a += 1
-                continue
+                failed.append(2)
             if before_slot and t < before_slot["end"]:
-                a += 1
-                continue
+                failed.append(3)
             if same_core and t < same_core["t"] + (same_core["s1"] + 1) // 2:
-                a += 1
-                continue
-            break
+                failed.append(4)
+            if previous and a + latency < previous["due"] + nt:
+                failed.append(5)
+            if not failed:
+                break
+            if len(failed) == 1:
+                held.add(failed[0])
+            a += 1
         done.append({"accept": a, "due": a + latency, "t": t, "s": s, "end": s + 2 * p,
-                     "ii": ii, "s1": s1, "core": core, "slot": slot, "p": p, "latency": latency})
+                     "ii": ii, "s1": s1, "core": core, "slot": slot, "p": p, "latency": latency,
+                     "present": present, "held": sorted(held)})
     return done
+
+
+# Channel timing
+
+QR_SLOT = 16
+TAKE_AFTER_BEAT = 2
+READY_AFTER_MARKER = 90
+
+
+def bank_ready_cycles(beats, cfgs):
+    """First cycle in which each job's bank is READY, from the handshakes of its channel beats.
+
+    beats are the channel beats since reset or flush in order, each with "cycle" (its handshake
+    cycle, counted from reset), "subcarrier" and "last". cfgs gives each job's configuration.
+    Complete matrices and end-of-job markers enter the QR unit in order, on slot cycles (a
+    multiple of 16 from reset) and 16 cycles apart, from the second cycle after their last beat.
+    A job whose tlast was not seen gets None.
+    """
+    ready = []
+    taken = None
+    rows = 0
+    current = None
+    job = 0
+    for beat in beats:
+        if job >= len(cfgs):
+            raise ValueError("more channel jobs than configurations")
+        nr = cfgs[job]["nr"]
+        items = []
+        if rows and beat["subcarrier"] != current:
+            rows = 0
+        if not rows:
+            current = beat["subcarrier"]
+        rows += 1
+        if rows == nr:
+            items.append("matrix")
+            rows = 0
+        if beat["last"]:
+            items.append("marker")
+            rows = 0
+        for item in items:
+            earliest = beat["cycle"] + TAKE_AFTER_BEAT
+            slot = -(-earliest // QR_SLOT) * QR_SLOT
+            taken = slot if taken is None else max(slot, taken + QR_SLOT)
+            if item == "marker":
+                ready.append(taken + READY_AFTER_MARKER)
+                job += 1
+    return ready + [None] * (len(cfgs) - len(ready))

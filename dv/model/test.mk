@@ -1,6 +1,6 @@
 TESTS += model_selfcheck model_qr_bound
 
-MODEL_CHECKS := rsqrt child_order search_llrs bias schedule timing_table pack gen_case
+MODEL_CHECKS := rsqrt child_order search_llrs bias schedule channel_timing timing_table pack gen_case
 
 .PHONY: test-model_selfcheck test-model_qr_bound
 test-model_selfcheck:

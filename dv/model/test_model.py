@@ -444,7 +444,49 @@ def check_schedule(report):
                     failures.append(f"vector {number} due cycle wrong")
                 checked += 1
     report.append(f"schedule: {configs} configurations at II, {checked} mixed vectors checked")
+
+    # Condition 1 alone keeps vector v at least the II of the vectors y to v - 1 behind y, the
+    # previous vector of its core. That is never less than condition 4 asks for, so condition 4
+    # can never be the only one that fails.
+    legal = [(nt, modulation, k) for nt in range(1, 5) for modulation in range(4)
+             for k in range(4, 13)]
+    for num_cores in range(1, 9):
+        least_ii = min(model.figures(*cfg, num_cores)[1] for cfg in legal)
+        for cfg in legal:
+            _, ii, _, s1 = model.figures(*cfg, num_cores)
+            if ii + (num_cores - 1) * least_ii < cfg[0] - 1 + (s1 + 1) // 2:
+                failures.append(f"{num_cores} cores, {cfg}: condition 4 can hold alone")
     return failures[:10]
+
+
+def check_channel_timing(report):
+    failures = []
+
+    def beats(cycles, subcarriers, lasts):
+        return [{"cycle": c, "subcarrier": s, "last": l}
+                for c, s, l in zip(cycles, subcarriers, lasts)]
+
+    two_rows = {"nr": 2}
+    cases = [
+        # last row in cycle 1000: matrix taken in 1008, marker in 1024, READY from 1114
+        (beats([999, 1000], [5, 5], [False, True]), [two_rows], [1114]),
+        # tlast cuts the matrix short, so only the marker goes through
+        (beats([1000], [5], [True]), [two_rows], [1098]),
+        # a subcarrier change drops the partial matrix and starts a new one at that beat
+        (beats([0, 1, 2], [3, 4, 4], [False, False, True]), [two_rows], [122]),
+        # rows faster than the QR unit queue up 16 cycles apart, across jobs
+        (beats(range(6), [1, 1, 2, 2, 3, 3], [False, False, False, True, False, True]),
+         [two_rows, two_rows], [138, 170]),
+        # a job whose tlast was not seen has no READY
+        (beats([0, 1], [1, 1], [False, True]) + beats([40], [2], [False]),
+         [two_rows, two_rows], [122, None]),
+    ]
+    for beat_list, cfgs, expected in cases:
+        got = model.bank_ready_cycles(beat_list, cfgs)
+        if got != expected:
+            failures.append(f"{[b['cycle'] for b in beat_list]}: READY {got}, expected {expected}")
+    report.append(f"channel timing: {len(cases)} cases")
+    return failures
 
 
 def check_timing_table(report):
@@ -667,6 +709,7 @@ CHECKS = {
     "search_llrs": check_search_and_llrs,
     "bias": check_bias,
     "schedule": check_schedule,
+    "channel_timing": check_channel_timing,
     "timing_table": check_timing_table,
     "pack": check_pack,
     "gen_case": check_gen_case,
