@@ -193,8 +193,12 @@ def channel_rows(rng, job, cfg, cfg_index, subcarriers, nv, junk):
 def generate(case, out):
     rng = np.random.default_rng(case.get("seed", 1))
     num_cores = case.get("num_cores", model.NUM_CORES)
+    store_depth = case.get("store_depth", STORE_DEPTH)
+    if store_depth & (store_depth - 1) or not 2 <= store_depth <= STORE_DEPTH:
+        raise ValueError(f"store depth {store_depth} is not a power of two up to {STORE_DEPTH}")
     out.mkdir(parents=True, exist_ok=True)
-    epochs = case.get("epochs", [{"jobs": case.get("jobs", [])}])
+    epochs = case.get("epochs", [{"jobs": case.get("jobs", []),
+                                  "expect_held": case.get("expect_held", [])}])
 
     apb = {}
     apb_lines = []
@@ -240,11 +244,16 @@ def generate(case, out):
             elif previous_end == "reset" and word != RESET_WORD:
                 raise ValueError("after a reset a job can only use a reset entry")
             junk = job.get("junk", False)
+            if job.get("sync_parity", -1) not in (-1, 0, 1) or (
+                    "sync_parity" in job and not job.get("sync")):
+                raise ValueError("sync_parity is 0 or 1 and needs sync")
 
             # subcarriers and their channel store entries
             subcarriers = job.get("subcarriers", 16)
             if isinstance(subcarriers, int):
-                subcarriers = [int(v) for v in rng.choice(STORE_DEPTH, subcarriers, replace=False)]
+                subcarriers = [int(v) for v in rng.choice(store_depth, subcarriers, replace=False)]
+            if max(subcarriers) >= store_depth:
+                raise ValueError(f"subcarrier beyond the store depth of {store_depth}")
             nv = noise_variance(job, nt)
             rows, store, channels = channel_rows(rng, job, cfg, cfg_index, subcarriers, nv, junk)
             chan_lines.extend(rows)
@@ -253,7 +262,7 @@ def generate(case, out):
             count = job["vectors"]
             unloaded = set(int(v) for v in rng.choice(count, job.get("unloaded", 0),
                                                       replace=False))
-            free = sorted(set(range(STORE_DEPTH)) - set(subcarriers))
+            free = sorted(set(range(store_depth)) - set(subcarriers))
             spare = job.get("spare", 0)
             targets = sorted(set(subcarriers) - set(subcarriers[len(subcarriers) - spare:]))
             explicit_y = job.get("y")
@@ -297,7 +306,8 @@ def generate(case, out):
                                      "loaded": is_loaded, "cfg_index": cfg_index,
                                      "sent": sent, "p": p, "ii": ii, "l": latency})
                 epoch_vectors.append({"cfg": cfg, "job": len(jobs_meta),
-                                      "sync": job.get("sync", False) and number == 0})
+                                      "sync": job.get("sync", False) and number == 0,
+                                      "parity": job.get("sync_parity", -1)})
 
             # the case must really reach the corner it was written for
             missing = set(job.get("expect", [])) - events
@@ -312,10 +322,15 @@ def generate(case, out):
                               "subcarriers": subcarriers, "matrices": len(subcarriers),
                               "vectors": count, "p": p, "ii": ii, "l": latency,
                               "epoch": epoch_number, "sync": job.get("sync", False),
+                              "sync_parity": job.get("sync_parity", -1),
                               "events": sorted(events)})
 
-        add_acceptance(epoch_vectors, vectors_meta[len(vectors_meta) - len(epoch_vectors):],
-                       num_cores)
+        reached = add_acceptance(epoch_vectors,
+                                 vectors_meta[len(vectors_meta) - len(epoch_vectors):], num_cores)
+        missing = set(epoch.get("expect_held", [])) - reached
+        if missing:
+            raise ValueError(f"epoch {epoch_number} never holds a vector on condition "
+                             f"{sorted(missing)} alone")
         for index, word in epoch_writes:
             apb_lines.append(f"W {CFG_BASE + 16 * index:03x} {word:08x}")
         epochs_meta.append({"jobs": len(epoch["jobs"]),
@@ -334,8 +349,18 @@ def generate(case, out):
     if len(epochs) > 1 and case.get("refused_writes"):
         raise ValueError("refused writes are supported with one epoch only")
 
+    # figures of every configuration in use and of the reset entry, so that the testbench takes
+    # the latency from the model
+    words = {RESET_WORD} | {cfg_word(job["cfg"]) for job in jobs_meta}
+    table = []
+    for word in sorted(words):
+        p, ii, latency, _ = model.figures(word & 7, word >> 8 & 3, word >> 12 & 15, num_cores)
+        table.append({"word": word, "p": p, "ii": ii, "l": latency})
+
     meta = {
         "num_cores": num_cores,
+        "store_depth": store_depth,
+        "figures": table,
         "jobs": jobs_meta,
         "epochs": epochs_meta,
         "channel_beats": len(chan_lines),
@@ -361,14 +386,18 @@ def add_acceptance(vectors, metas, num_cores):
     job waits for a bank that the first one frees, so it is not covered. The cycles are given
     relative to the segment's first acceptance, for an even ("accept0") and
     an odd ("accept1") first acceptance, because the slot parity counts from reset.
+
+    Returns the conditions that alone hold a vector back in some segment whatever its parity, or
+    in the parity that the segment's first job asks for.
     """
     starts = [number for number, vector in enumerate(vectors) if vector["sync"]]
+    held = {}
     for meta in metas:
         meta["segment"] = -1
         meta["accept0"] = -1
         meta["accept1"] = -1
     if not starts:
-        return
+        return set()
     largest = max(model.figures(v["cfg"]["nt"], v["cfg"]["modulation"], v["cfg"]["k"],
                                 num_cores)[2] for v in vectors)
     for parity in (0, 1):
@@ -393,6 +422,12 @@ def add_acceptance(vectors, metas, num_cores):
             for number in range(start, stop):
                 metas[number]["segment"] = segment
                 metas[number][f"accept{parity}"] = done[number]["accept"] - first
+                held.setdefault((segment, parity), set()).update(done[number]["held"])
+    reached = set()
+    for segment, start in enumerate(starts):
+        parities = (0, 1) if vectors[start]["parity"] < 0 else (vectors[start]["parity"],)
+        reached |= set.intersection(*(held[(segment, parity)] for parity in parities))
+    return reached
 
 
 def main():
