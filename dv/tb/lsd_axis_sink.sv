@@ -20,6 +20,8 @@ module lsd_axis_sink #(
   logic beat_last[$];
   logic [63:0] present_cycle[$];
   logic [63:0] handshake_cycle[$];
+  // Cycles in which a presented beat was not taken
+  logic [63:0] stall_cycle[$];
 
   bit random_ready = 0;
   // tready stays low once this many beats were taken, while not negative
@@ -60,7 +62,10 @@ module lsd_axis_sink #(
           first_valid = cycle;
           waiting = 1;
         end
-        if (tvalid && !tready) stalled = 1;
+        if (tvalid && !tready) begin
+          stall_cycle.push_back(cycle);
+          stalled = 1;
+        end
         if (tvalid && tready) begin
           beat_data.push_back(tdata);
           beat_user.push_back(tuser);

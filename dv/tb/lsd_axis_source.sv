@@ -25,6 +25,8 @@ module lsd_axis_source #(
   // Per-beat record, filled while sending
   logic [63:0] present_cycle[$];
   logic [63:0] handshake_cycle[$];
+  // Presentation cycle of a beat dropped by a reset or an abort, by its handshake index
+  logic [63:0] abandoned[int];
 
   int gap_percent = 0;
   int unsigned random_state = 1;
@@ -169,7 +171,10 @@ module lsd_axis_source #(
       if (abort_request) break;
     end
     aborted = index < first + count;
-    if (present_cycle.size() > handshake_cycle.size()) void'(present_cycle.pop_back());
+    if (present_cycle.size() > handshake_cycle.size()) begin
+      abandoned[handshake_cycle.size()] = present_cycle[present_cycle.size()-1];
+      void'(present_cycle.pop_back());
+    end
     drop();
   endtask
 

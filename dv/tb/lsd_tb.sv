@@ -35,6 +35,8 @@ module lsd_tb;
   localparam logic [31:0] IdValue = 32'h4C53_4431;
   localparam logic [31:0] CfgReset = 32'h7F00_4011;
   localparam logic [31:0] CfgMask = 32'h7F0F_F377;
+  // Fields that the figures depend on (NT, MOD and K)
+  localparam logic [31:0] FiguresMask = 32'h0000_F307;
 
   typedef struct {
     logic [31:0] word;
@@ -50,6 +52,7 @@ module lsd_tb;
     int epoch;
     int number;
     bit sync;
+    int sync_parity;
   } job_t;
 
   // An epoch runs from reset or flush to the next reset or flush
@@ -69,6 +72,8 @@ module lsd_tb;
     int llr_base;
     bit parity_known;
     longint flush_cycle;
+    int stall_base;
+    longint reset_cycle;
     int chan_jobs_done;
     int taken;
   } epoch_t;
@@ -240,6 +245,8 @@ module lsd_tb;
   int expected_offset[2][$];
   string meta[string];
   epoch_t epochs[$];
+  int model_latency[logic [31:0]];
+  string trace_path = "";
 
   // Expectations derived from the stimulus
   logic [31:0] cfg_table[TableEntries];
@@ -322,7 +329,9 @@ module lsd_tb;
     if (token.len() != 0) tokens.push_back(token);
   endfunction
 
-  // Figures of the interface document, computed here as an independent reference
+  // P and II from the formulas of the interface document, computed here as an independent
+  // reference. L is taken from the model's table in meta.json, so that the model holds the only
+  // copy of the latency formula.
   function automatic job_t figures(input int cfg_index, input logic [31:0] word);
     job_t job;
     int   points;
@@ -350,7 +359,9 @@ module lsd_tb;
     if (job.nt > job.ii) job.ii = job.nt;
     if ((2 * job.p + 13 + 4 * NumCores - 1) / (4 * NumCores) > job.ii)
       job.ii = (2 * job.p + 13 + 4 * NumCores - 1) / (4 * NumCores);
-    job.l = 2 * job.p + 2 * job.nt + 34;
+    if (!model_latency.exists(word & FiguresMask))
+      $fatal(1, "lsd_tb: meta.json gives no figures for configuration 0x%08h", word);
+    job.l = model_latency[word&FiguresMask];
     return job;
   endfunction
 
@@ -520,6 +531,36 @@ module lsd_tb;
       $fatal(1, "lsd_tb: meta.json %s is not a number: %s", path, meta[path]);
   endtask
 
+  // The model's figures of every configuration in use, P and II checked against the formulas
+  task automatic read_figures();
+    int count = 0;
+    while (meta.exists($sformatf("figures.%0d.word", count))) begin
+      int word;
+      int value;
+      meta_int($sformatf("figures.%0d.word", count), word);
+      meta_int($sformatf("figures.%0d.l", count), value);
+      model_latency[32'(word)&FiguresMask] = value;
+      count++;
+    end
+    if (!model_latency.exists(CfgReset & FiguresMask))
+      $fatal(1, "lsd_tb: meta.json gives no figures for the reset entry");
+    for (int i = 0; i < count; i++) begin
+      int   word;
+      int   value;
+      job_t cfg;
+      meta_int($sformatf("figures.%0d.word", i), word);
+      cfg = figures(0, 32'(word));
+      meta_int($sformatf("figures.%0d.p", i), value);
+      if (value != cfg.p)
+        $fatal(1, "lsd_tb: meta.json P of 0x%08h is %0d, the testbench derives %0d", word, value,
+               cfg.p);
+      meta_int($sformatf("figures.%0d.ii", i), value);
+      if (value != cfg.ii)
+        $fatal(1, "lsd_tb: meta.json II of 0x%08h is %0d, the testbench derives %0d", word, value,
+               cfg.ii);
+    end
+  endtask
+
   task automatic meta_bool(input string path, output bit value);
     if (!meta.exists(path)) $fatal(1, "lsd_tb: meta.json has no %s", path);
     if (meta[path] != "true" && meta[path] != "false")
@@ -561,6 +602,7 @@ module lsd_tb;
       epoch.first_write = write;
       epoch.parity_known = 1;
       epoch.flush_cycle = -1;
+      epoch.reset_cycle = -1;
       epoch.chan_jobs_done = epoch.jobs;
       epoch.taken = epoch.vectors;
       if (epoch.finish == "flush") epoch.taken = epoch.take + 1;
@@ -619,6 +661,7 @@ module lsd_tb;
           cfg.epoch = e;
           cfg.number = job - epochs[e].first_job;
           meta_bool($sformatf("jobs.%0d.sync", job), cfg.sync);
+          meta_int($sformatf("jobs.%0d.sync_parity", job), cfg.sync_parity);
           jobs.push_back(cfg);
           job_open = 1;
           rows = 0;
@@ -687,6 +730,14 @@ module lsd_tb;
     if (value != NumCores)
       $fatal(
           1, "lsd_tb: the case assumes %0d cores, the testbench is built for %0d", value, NumCores
+      );
+    meta_int("store_depth", value);
+    if (value != StoreDepth)
+      $fatal(
+          1,
+          "lsd_tb: the case assumes a store depth of %0d, the testbench is built for %0d",
+          value,
+          StoreDepth
       );
     expect_meta("channel_beats", chan_source.beats());
     expect_meta("vector_beats", vec_source.beats());
@@ -1055,6 +1106,39 @@ module lsd_tb;
     end
   endtask
 
+  // Handshake record for the acceptance check of the model. Per epoch: the cycle from which the
+  // output has stalled (advance may be low from then on), the cycle of the flush write or of the
+  // reset, and whether the slot parity is known, then the channel handshakes and the vector
+  // presentation and handshake cycles.
+  task automatic write_trace();
+    int fd;
+    if (trace_path == "") return;
+    fd = $fopen(trace_path, "w");
+    if (fd == 0) $fatal(1, "lsd_tb: cannot write %s", trace_path);
+    for (int e = 0; e < epochs.size(); e++) begin
+      int chan_end = (e + 1 < epochs.size()) ? epochs[e+1].chan_base : chan_source.accepted();
+      int vec_end = (e + 1 < epochs.size()) ? epochs[e+1].vec_base : vec_source.accepted();
+      longint stop = -1;
+      longint stall = -1;
+      if (llr_sink.stall_cycle.size() > epochs[e].stall_base)
+        stall = longint'(llr_sink.stall_cycle[epochs[e].stall_base]);
+      if (epochs[e].finish == "flush") stop = epochs[e].flush_cycle;
+      if (epochs[e].finish == "reset") stop = epochs[e].reset_cycle;
+      $fdisplay(fd, "epoch %0d stall %0d stop %0d parity %0d", e, stall, stop,
+                epochs[e].parity_known ? 0 : -1);
+      for (int i = epochs[e].chan_base; i < chan_end; i++)
+        $fdisplay(fd, "chan %0d %0d", i - epochs[e].chan_base, chan_source.handshake_cycle[i]);
+      for (int i = epochs[e].vec_base; i < vec_end; i++)
+        $fdisplay(fd, "vec %0d %0d %0d", i - epochs[e].vec_base, vec_source.present_cycle[i],
+                  vec_source.handshake_cycle[i]);
+      if (epochs[e].finish != "none" && vec_source.abandoned.exists(vec_end))
+        $fdisplay(fd, "pending %0d %0d", vec_end - epochs[e].vec_base,
+                  vec_source.abandoned[vec_end]);
+    end
+    $fdisplay(fd, "end");
+    $fclose(fd);
+  endtask
+
   task automatic check_final_registers();
     logic [31:0] status;
     int beats = 0;
@@ -1188,6 +1272,16 @@ module lsd_tb;
         if (vec_source.aborted) return;
       end
       wait_for_banks(e, j);
+
+      // The source presents its first beat in the cycle after the one it is started in
+      if (jobs[j].sync_parity >= 0) begin
+        @(posedge clk);
+        #200ps;
+        if (int'((cycle + 64'd1) % 64'd2) != jobs[j].sync_parity) begin
+          @(posedge clk);
+          #200ps;
+        end
+      end
       next = first;
     end
     if (stop > next) vec_source.send_range(next, stop - next);
@@ -1307,6 +1401,7 @@ module lsd_tb;
     @(posedge clk);
     #600ps;
     rst_n = 1'b0;
+    epochs[e].reset_cycle = longint'(cycle);
     epochs[e].chan_jobs_done = 0;
     repeat (6) begin
       @(posedge clk);
@@ -1368,6 +1463,7 @@ module lsd_tb;
     epochs[e].vec_base = vec_source.accepted();
     epochs[e].llr_base = llr_sink.received();
     epochs[e].parity_known = !llr_sink.stalled;
+    epochs[e].stall_base = llr_sink.stall_cycle.size();
     if (e > 0 && !after_reset) write_entries(e);
     if (epochs[e].finish == "flush") llr_sink.stop_after = epochs[e].llr_base + epochs[e].take;
     $display("lsd_tb: epoch %0d starts in cycle %0d, ends with %s", e, cycle, epochs[e].finish);
@@ -1426,6 +1522,7 @@ module lsd_tb;
     void'($value$plusargs("gaps=%d", gap_percent));
     void'($value$plusargs("timeout=%d", timeout));
     void'($value$plusargs("rate=%d", required_rate));
+    void'($value$plusargs("trace=%s", trace_path));
     if (ready_mode == "random") random_ready = 1;
     else if (ready_mode != "high") $fatal(1, "lsd_tb: +tready must be high or random");
     if (gap_percent < 0 || gap_percent > 90) $fatal(1, "lsd_tb: +gaps must be 0 to 90");
@@ -1435,6 +1532,7 @@ module lsd_tb;
     vec_source.load({case_dir, "/vec.txt"});
     read_expected({case_dir, "/llr.txt"});
     read_meta({case_dir, "/meta.json"});
+    read_figures();
     read_epochs();
     derive_jobs();
     check_case();
@@ -1453,6 +1551,7 @@ module lsd_tb;
     reset_design();
     configure();
     for (int e = 0; e < epochs.size(); e++) run_epoch(e);
+    write_trace();
 
     check_final_registers();
     if (apb.wait_cycles != 0)

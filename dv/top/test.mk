@@ -1,9 +1,10 @@
 # Top-level testbench
 
-TOP_DIR := $(BUILD)/top
-TOP_SIM := $(TOP_DIR)/obj/Vlsd_tb
 TOP_NUM_CORES ?= 8
 TOP_STORE_DEPTH ?= 1024
+# Every reduced build gets its own folder, because tests of different builds run in parallel
+TOP_DIR := $(BUILD)/top$(if $(filter-out 8-1024,$(TOP_NUM_CORES)-$(TOP_STORE_DEPTH)),-$(TOP_NUM_CORES)-$(TOP_STORE_DEPTH))
+TOP_SIM := $(TOP_DIR)/obj/Vlsd_tb
 TOP_TIMEOUT ?= 200000
 TOP_SEED ?= 1
 TOP_ARGS ?=
@@ -28,54 +29,59 @@ $(BUILD)/cases/%/meta.json: dv/tests/cases/%.json dv/model/gen_case.py dv/model/
 	rm -rf $(@D)
 	mv $(@D).tmp $(@D)
 
+# Every acceptance cycle is then checked against the model, from the handshakes that the run
+# recorded in its trace
 top-sim:
 	@test -n "$(TOP_CASE)" || { echo "error: TOP_CASE is not set" >&2; exit 1; }
+	@test -n "$(TOP_TEST)" || { echo "error: TOP_TEST is not set" >&2; exit 1; }
 	$(MAKE) --no-print-directory top-build
-	@mkdir -p $(BUILD)/cases
+	@mkdir -p $(BUILD)/cases $(BUILD)/traces
 	flock $(BUILD)/cases/.lock $(MAKE) --no-print-directory $(BUILD)/cases/$(TOP_CASE)/meta.json
+	rm -f $(BUILD)/traces/$(TOP_TEST).txt
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
 	  +case=$(BUILD)/cases/$(TOP_CASE) +seed=$(TOP_SEED) +timeout=$(TOP_TIMEOUT) \
-	  +test=$(or $(TOP_TEST),$(TOP_CASE)) $(TOP_ARGS)
+	  +test=$(TOP_TEST) +trace=$(BUILD)/traces/$(TOP_TEST).txt $(TOP_ARGS)
+	$(PYTHON) dv/model/check_accept.py $(BUILD)/cases/$(TOP_CASE) $(BUILD)/traces/$(TOP_TEST).txt
 
 # Tests
 TESTS += top_2x2_16qam
 .PHONY: test-top_2x2_16qam
 test-top_2x2_16qam:
 	@dv/scripts/run_test.sh top_2x2_16qam $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_2x2_16qam TOP_SEED=1 TOP_ARGS=+tready=high
+	  TOP_CASE=top_2x2_16qam TOP_TEST=top_2x2_16qam TOP_SEED=1 TOP_ARGS=+tready=high
 
 TESTS += top_2x2_16qam_random_tready
 .PHONY: test-top_2x2_16qam_random_tready
 test-top_2x2_16qam_random_tready:
 	@dv/scripts/run_test.sh top_2x2_16qam_random_tready $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_2x2_16qam TOP_SEED=7 TOP_ARGS=+tready=random
+	  TOP_CASE=top_2x2_16qam TOP_TEST=top_2x2_16qam_random_tready TOP_SEED=7 TOP_ARGS=+tready=random
 
 TESTS += top_2x2_16qam_two_jobs
 .PHONY: test-top_2x2_16qam_two_jobs
 test-top_2x2_16qam_two_jobs:
 	@dv/scripts/run_test.sh top_2x2_16qam_two_jobs $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_2x2_16qam_two_jobs TOP_SEED=1 TOP_ARGS=+tready=high
+	  TOP_CASE=top_2x2_16qam_two_jobs TOP_TEST=top_2x2_16qam_two_jobs TOP_SEED=1 TOP_ARGS=+tready=high
 
 TESTS += top_small_mixed
 .PHONY: test-top_small_mixed
 test-top_small_mixed:
 	@dv/scripts/run_test.sh top_small_mixed $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_small_mixed TOP_SEED=1 TOP_ARGS=+tready=high
+	  TOP_CASE=top_small_mixed TOP_TEST=top_small_mixed TOP_SEED=1 TOP_ARGS=+tready=high
 
 # Same case with random gaps on both inputs, latency still checked to the cycle
 TESTS += top_small_mixed_gaps
 .PHONY: test-top_small_mixed_gaps
 test-top_small_mixed_gaps:
 	@dv/scripts/run_test.sh top_small_mixed_gaps $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_small_mixed TOP_SEED=3 TOP_ARGS="+tready=high +gaps=25"
+	  TOP_CASE=top_small_mixed TOP_TEST=top_small_mixed_gaps TOP_SEED=3 TOP_ARGS="+tready=high +gaps=25"
 
-# One top-level test per case, tready high
+# One top-level test per case, tready high, with optional plusargs and build settings
 define top_test
 TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1):
 	@dv/scripts/run_test.sh $(1) $$(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=$(1) TOP_TEST=$(1) TOP_SEED=1 TOP_ARGS="+tready=high $(2)"
+	  TOP_CASE=$(1) TOP_TEST=$(1) TOP_SEED=1 TOP_ARGS="+tready=high $(2)" $(3)
 endef
 
 $(eval $(call top_test,top_configs))
@@ -89,3 +95,15 @@ $(eval $(call top_test,top_errors))
 $(eval $(call top_test,top_error_short))
 $(eval $(call top_test,top_flush))
 $(eval $(call top_test,top_reset))
+
+# Reduced builds, where condition 3 of the acceptance rule can hold a vector back alone
+$(eval $(call top_test,top_one_core,,TOP_NUM_CORES=1 TOP_STORE_DEPTH=64))
+$(eval $(call top_test,top_two_cores,,TOP_NUM_CORES=2 TOP_STORE_DEPTH=64))
+
+# One vector a cycle into random tready, so the output buffer fills and advance toggles
+TESTS += top_small_mixed_random_tready
+.PHONY: test-top_small_mixed_random_tready
+test-top_small_mixed_random_tready:
+	@dv/scripts/run_test.sh top_small_mixed_random_tready $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_small_mixed TOP_TEST=top_small_mixed_random_tready TOP_SEED=5 \
+	  TOP_ARGS=+tready=random
