@@ -32,11 +32,13 @@ def read_trace(path):
             if epoch != len(epochs):
                 sys.exit(f"FAIL {path}:{number}: epoch {epoch} out of order")
             epochs.append({"stall": stall, "stop": stop, "parity": parity, "chan": [],
+                           "chan_present": [],
                            "present": [], "accept": [], "pending": None})
-        elif kind == "chan" and len(values) == 2 and epochs:
+        elif kind == "chan" and len(values) == 3 and epochs:
             if values[0] != len(epochs[-1]["chan"]):
                 sys.exit(f"FAIL {path}:{number}: channel beat out of order")
-            epochs[-1]["chan"].append(values[1])
+            epochs[-1]["chan_present"].append(values[1])
+            epochs[-1]["chan"].append(values[2])
         elif kind == "vec" and len(values) == 3 and epochs:
             if values[0] != len(epochs[-1]["accept"]):
                 sys.exit(f"FAIL {path}:{number}: vector out of order")
@@ -142,7 +144,32 @@ def check_epoch(meta, rows, epoch_number, trace):
     _, parity, failures, checked = results[0]
     held = sorted(set().union(*(item["held"] for item in model.schedule(items, num_cores,
                                                                         parity)[:checked])))
-    return failures, checked, count, parity, held
+
+    # Channel handshakes. A bank is freed a few advance cycles after the acceptance of its job's
+    # last vector, so only acceptances well before the limit tell when.
+    last_vector = {}
+    for local in range(count):
+        last_vector[meta["vectors"][first_vector + local]["job"] - first_job] = local
+    last_accepts = [None] * len(jobs)
+    for job, local in last_vector.items():
+        if local < len(trace["accept"]):
+            cycle = trace["accept"][local]
+            if cycle + model.FREE_AFTER_LAST_VECTOR < limit:
+                last_accepts[job] = cycle
+    chan_beats = [dict(beat, present=present) for beat, present in
+                  zip(beats, trace["chan_present"])]
+    predicted = model.channel_handshakes(chan_beats, [meta["jobs"][job]["cfg"] for job in jobs],
+                                         last_accepts)
+    chan_checked = 0
+    for index, want in enumerate(predicted):
+        got = trace["chan"][index] if index < len(trace["chan"]) else None
+        if got is None or (stop is not None and want >= stop and got >= stop):
+            break
+        if got != want:
+            failures.append(f"channel beat {index}: handshake expected in cycle {want} got {got} "
+                            f"(presented in cycle {trace['chan_present'][index]})")
+        chan_checked += 1
+    return failures, checked, count, parity, held, chan_checked, len(trace["chan"])
 
 
 def main():
@@ -160,10 +187,13 @@ def main():
 
     total_failures = 0
     for number, epoch in enumerate(trace):
-        failures, checked, count, parity, held = check_epoch(meta, rows, number, epoch)
+        failures, checked, count, parity, held, chan_checked, chan_count = check_epoch(
+            meta, rows, number, epoch)
         parity_text = "parity unknown, " if epoch["parity"] < 0 else ""
         print(f"check_accept: epoch {number}: {checked} of {count} acceptances checked against "
               f"the model ({parity_text}slot parity {parity}), conditions held alone {held}")
+        print(f"check_accept: epoch {number}: {chan_checked} of {chan_count} channel handshakes "
+              f"checked against the model")
         for failure in failures[:SHOWN]:
             print(f"FAIL epoch {number} {failure}")
         total_failures += len(failures)

@@ -517,3 +517,61 @@ def bank_ready_cycles(beats, cfgs):
                 ready.append(taken + READY_AFTER_MARKER)
                 job += 1
     return ready + [None] * (len(cfgs) - len(ready))
+
+
+FREE_AFTER_LAST_VECTOR = 5
+
+
+def channel_handshakes(beats, cfgs, last_accepts):
+    """Handshake cycle of every channel beat since reset or flush, with advance always high.
+
+    beats are the channel beats in order, each with "present" (the cycle it was first presented),
+    "subcarrier" and "last". last_accepts gives the acceptance cycle of each job's last vector,
+    or None where it is not known. tready is low in the cycle after every complete matrix and
+    until the QR unit has taken the item before it, and after a job's last beat until the job's
+    marker is taken and the next job's bank is FREE. A bank is FREE five cycles after the acceptance of the last
+    vector of the job that held it. The list stops at the first beat that cannot be predicted.
+    """
+    cycles = []
+    taken = None
+    rows = 0
+    current = None
+    job = 0
+    allowed = 0
+    first = True
+    for beat in beats:
+        if job >= len(cfgs):
+            raise ValueError("more channel jobs than configurations")
+        cycle = max(beat["present"], allowed)
+        if first and job >= 2:
+            if last_accepts[job - 2] is None:
+                break
+            cycle = max(cycle, last_accepts[job - 2] + FREE_AFTER_LAST_VECTOR)
+        cycles.append(cycle)
+        first = False
+        allowed = cycle + 1
+
+        if rows and beat["subcarrier"] != current:
+            rows = 0
+        if not rows:
+            current = beat["subcarrier"]
+        rows += 1
+        items = []
+        if rows == cfgs[job]["nr"]:
+            items.append("matrix")
+            rows = 0
+        if beat["last"]:
+            items.append("marker")
+            rows = 0
+        for item in items:
+            before = taken
+            earliest = cycle + TAKE_AFTER_BEAT
+            slot = -(-earliest // QR_SLOT) * QR_SLOT
+            taken = slot if before is None else max(slot, before + QR_SLOT)
+            if item == "matrix":
+                allowed = max(allowed, cycle + 2, before + 1 if before is not None else 0)
+            if item == "marker":
+                allowed = max(allowed, taken + 1)
+                job += 1
+                first = True
+    return cycles

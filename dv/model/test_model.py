@@ -485,7 +485,23 @@ def check_channel_timing(report):
         got = model.bank_ready_cycles(beat_list, cfgs)
         if got != expected:
             failures.append(f"{[b['cycle'] for b in beat_list]}: READY {got}, expected {expected}")
-    report.append(f"channel timing: {len(cases)} cases")
+
+    # one-row matrices: tready drops for a cycle after each, then until the item before is taken
+    one_row = {"nr": 1}
+    presented = [{"present": c, "subcarrier": s, "last": l} for c, s, l in
+                 [(0, 1, False), (1, 2, True), (3, 1, True), (50, 1, True), (51, 1, True)]]
+    handshakes = [
+        # job 2 waits for the bank that job 0 frees five cycles after its last vector
+        ([100, None, None, None], [0, 2, 49, 105]),
+        # job 2 waits for the marker of job 1, and job 3 cannot be predicted while job 1's last
+        # acceptance is unknown
+        ([40, None, None, None], [0, 2, 49, 81]),
+    ]
+    for last_accepts, expected in handshakes:
+        got = model.channel_handshakes(presented, [one_row] * 4, last_accepts)
+        if got != expected:
+            failures.append(f"channel handshakes {got}, expected {expected}")
+    report.append(f"channel timing: {len(cases) + len(handshakes)} cases")
     return failures
 
 

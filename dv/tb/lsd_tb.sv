@@ -1127,7 +1127,8 @@ module lsd_tb;
       $fdisplay(fd, "epoch %0d stall %0d stop %0d parity %0d", e, stall, stop,
                 epochs[e].parity_known ? 0 : -1);
       for (int i = epochs[e].chan_base; i < chan_end; i++)
-        $fdisplay(fd, "chan %0d %0d", i - epochs[e].chan_base, chan_source.handshake_cycle[i]);
+        $fdisplay(fd, "chan %0d %0d %0d", i - epochs[e].chan_base, chan_source.present_cycle[i],
+                  chan_source.handshake_cycle[i]);
       for (int i = epochs[e].vec_base; i < vec_end; i++)
         $fdisplay(fd, "vec %0d %0d %0d", i - epochs[e].vec_base, vec_source.present_cycle[i],
                   vec_source.handshake_cycle[i]);
