@@ -107,3 +107,11 @@ test-top_small_mixed_random_tready:
 	@dv/scripts/run_test.sh top_small_mixed_random_tready $(MAKE) --no-print-directory top-sim \
 	  TOP_CASE=top_small_mixed TOP_TEST=top_small_mixed_random_tready TOP_SEED=5 \
 	  TOP_ARGS=+tready=random
+
+# Long jobs at one and two cycles per vector into random tready, so advance drops while the
+# store is read
+TESTS += top_backpressure
+.PHONY: test-top_backpressure
+test-top_backpressure:
+	@dv/scripts/run_test.sh top_backpressure $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_backpressure TOP_TEST=top_backpressure TOP_SEED=11 TOP_ARGS=+tready=random
