@@ -1106,10 +1106,8 @@ module lsd_tb;
     end
   endtask
 
-  // Handshake record for the acceptance check of the model. Per epoch: the cycle from which the
-  // output has stalled (advance may be low from then on), the cycle of the flush write or of the
-  // reset, and whether the slot parity is known, then the channel handshakes and the vector
-  // presentation and handshake cycles.
+  // Handshake record for the model's acceptance check. Advance may be low from the first cycle in
+  // which an LLR beat waited, so the record gives that cycle with every epoch.
   task automatic write_trace();
     int fd;
     if (trace_path == "") return;
