@@ -100,6 +100,22 @@ $(eval $(call top_test,top_reset))
 $(eval $(call top_test,top_one_core,,TOP_NUM_CORES=1 TOP_STORE_DEPTH=64))
 $(eval $(call top_test,top_two_cores,,TOP_NUM_CORES=2 TOP_STORE_DEPTH=64))
 
+# The same cases with random gaps on both inputs, every acceptance still checked against the
+# model
+TESTS += top_one_core_gaps
+.PHONY: test-top_one_core_gaps
+test-top_one_core_gaps:
+	@dv/scripts/run_test.sh top_one_core_gaps $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_one_core TOP_TEST=top_one_core_gaps TOP_SEED=2 \
+	  TOP_ARGS="+tready=high +gaps=30" TOP_NUM_CORES=1 TOP_STORE_DEPTH=64
+
+TESTS += top_two_cores_gaps
+.PHONY: test-top_two_cores_gaps
+test-top_two_cores_gaps:
+	@dv/scripts/run_test.sh top_two_cores_gaps $(MAKE) --no-print-directory top-sim \
+	  TOP_CASE=top_two_cores TOP_TEST=top_two_cores_gaps TOP_SEED=4 \
+	  TOP_ARGS="+tready=high +gaps=30" TOP_NUM_CORES=2 TOP_STORE_DEPTH=64
+
 # One vector a cycle into random tready, so the output buffer fills and advance toggles
 TESTS += top_small_mixed_random_tready
 .PHONY: test-top_small_mixed_random_tready
