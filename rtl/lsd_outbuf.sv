@@ -115,7 +115,8 @@ module lsd_outbuf
   assign m_axis_llr_tvalid = valid_q;
   assign m_axis_llr_tdata = head.llr;
   assign m_axis_llr_tuser = head.user;
-  assign m_axis_llr_tlast = head.last;
+  // The FIFO rows have no reset, so tlast is masked by tvalid to be known from reset on
+  assign m_axis_llr_tlast = valid_q && head.last;
 
   // Taken beats and vectors in flight
   always_ff @(posedge clk or negedge rst_n) begin
