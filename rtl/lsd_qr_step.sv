@@ -234,10 +234,8 @@ module lsd_qr_step
   // Lane operands
   lsd_qr_q_t    [QR_ROWS-1:0] q_q;
   lsd_qr_cplx_t [R_SLOTS-1:0] rval_q;
-  logic signed  [    A_W-1:0] lane_x  [LANES][4];
-  logic signed  [    Q_W-1:0] lane_y  [LANES][4];
-  logic signed  [    A_W-1:0] lane_x_q[LANES][4];
-  logic signed  [    Q_W-1:0] lane_y_q[LANES][4];
+  logic signed  [    A_W-1:0] lane_x [LANES][4];
+  logic signed  [    Q_W-1:0] lane_y [LANES][4];
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -286,26 +284,26 @@ module lsd_qr_step
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (lane_op_next != LANE_IDLE) begin
-      lane_x_q <= lane_x;
-      lane_y_q <= lane_y;
-    end
-  end
-
   // Lane multipliers. Products 0 to 3 are, per operation,
   //   q:      a0.re w, a0.im w, a1.re w, a1.im w
   //   r:      a.re q.re, a.im q.im, a.im q.re, a.re q.im
   //   update: R.re q.re, R.im q.im, R.re q.im, R.im q.re
+  // The partial products are formed from lane_x and lane_y and registered in the operand stage.
   logic signed [PROD_W-1:0] prod_q[LANES][4];
 
-  always_ff @(posedge clk) begin
-    if (lane_op != LANE_IDLE) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned m = 0; m < 4; m++) begin
-          prod_q[lane][m] <= PROD_W'(lane_x_q[lane][m]) * PROD_W'(lane_y_q[lane][m]);
-        end
-      end
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    for (genvar m = 0; m < 4; m++) begin : g_mul
+      lsd_qr_mul #(
+          .X_W(A_W),
+          .Y_W(Q_W)
+      ) u_mul (
+          .clk       (clk),
+          .operand_en(lane_op_next != LANE_IDLE),
+          .x         (lane_x[lane][m]),
+          .y         (lane_y[lane][m]),
+          .product_en(lane_op != LANE_IDLE),
+          .product_q (prod_q[lane][m])
+      );
     end
   end
 
