@@ -1,8 +1,8 @@
 // Start stage of the QR unit. It takes the matrix in the acceptance cycle, sends 4 nv to the
 // rsqrt in the same cycle, and meanwhile sums the squared channel entries of each column, one
 // row per cycle. When the rsqrt answers we form sigma, inv_nv and sigma^2 on one multiplier whose
-// operands are registered a cycle ahead, and in the last cycle write the extended columns, their
-// norms and the matrix header for step 0.
+// partial products are registered a cycle ahead, and in the last cycle write the extended
+// columns, their norms and the matrix header for step 0.
 module lsd_qr_start
   import lsd_pkg::*;
   import lsd_qr_pkg::*;
@@ -104,8 +104,7 @@ module lsd_qr_start
   logic [      MUL_U_W-1:0] mul_a;
   logic [      MUL_U_W-1:0] mul_b;
   logic                     mul_load;
-  logic [      MUL_U_W-1:0] mul_a_q;
-  logic [      MUL_U_W-1:0] mul_b_q;
+  logic [      RSQRT_W-1:0] mul_b_q;
   logic [    2*MUL_U_W-1:0] mul_q;
   logic [   INV_PROD_W-1:0] inv_prod_q;
   logic [RSQRT_SHIFT_W-1:0] shift_q;
@@ -134,16 +133,26 @@ module lsd_qr_start
 
   always_ff @(posedge clk) begin
     if (mul_load) begin
-      mul_a_q <= mul_a;
-      mul_b_q <= mul_b;
+      mul_b_q <= RSQRT_W'(mul_b);
     end
   end
 
+  // The operands are unsigned, so each gets a zero sign bit
+  lsd_qr_mul #(
+      .X_W   (MUL_U_W + 1),
+      .Y_W   (MUL_U_W + 1),
+      .PROD_W(2 * MUL_U_W)
+  ) u_mul (
+      .clk       (clk),
+      .operand_en(mul_load),
+      .x         ({1'b0, mul_a}),
+      .y         ({1'b0, mul_b}),
+      .product_en(tok[T_BETA] || tok[T_SIGMA] || tok[T_SIGMA2]),
+      .product_q (mul_q)
+  );
+
   // The rsqrt answer sits in mul_b_q during the sigma product, so w w is formed from it too
   always_ff @(posedge clk) begin
-    if (tok[T_BETA] || tok[T_SIGMA] || tok[T_SIGMA2]) begin
-      mul_q <= mul_a_q * mul_b_q;
-    end
     if (tok[T_SIGMA-1]) begin
       shift_q <= rsqrt_shift;
     end
