@@ -35,6 +35,8 @@ module lsd_tb;
   localparam logic [31:0] IdValue = 32'h4C53_4431;
   localparam logic [31:0] CfgReset = 32'h7F00_4011;
   localparam logic [31:0] CfgMask = 32'h7F0F_F377;
+  // Fields that the figures depend on (NT, MOD and K)
+  localparam logic [31:0] FiguresMask = 32'h0000_F307;
 
   typedef struct {
     logic [31:0] word;
@@ -50,6 +52,7 @@ module lsd_tb;
     int epoch;
     int number;
     bit sync;
+    int sync_parity;
   } job_t;
 
   // An epoch runs from reset or flush to the next reset or flush
@@ -69,6 +72,9 @@ module lsd_tb;
     int llr_base;
     bit parity_known;
     longint flush_cycle;
+    longint drain_cycle;
+    int stall_base;
+    longint reset_cycle;
     int chan_jobs_done;
     int taken;
   } epoch_t;
@@ -227,6 +233,8 @@ module lsd_tb;
   int unsigned seed = 1;
   bit random_ready = 0;
   int gap_percent = 0;
+  // Flush epochs set and clear FLUSH back to back, "frozen" or "window" (see flush_epoch)
+  string flush_pulse = "";
   longint unsigned timeout = 200000;
 
   // Case contents
@@ -240,6 +248,8 @@ module lsd_tb;
   int expected_offset[2][$];
   string meta[string];
   epoch_t epochs[$];
+  int model_latency[logic [31:0]];
+  string trace_path = "";
 
   // Expectations derived from the stimulus
   logic [31:0] cfg_table[TableEntries];
@@ -322,7 +332,9 @@ module lsd_tb;
     if (token.len() != 0) tokens.push_back(token);
   endfunction
 
-  // Figures of the interface document, computed here as an independent reference
+  // P and II from the formulas of the interface document, computed here as an independent
+  // reference. L is taken from the model's table in meta.json, so that the model holds the only
+  // copy of the latency formula.
   function automatic job_t figures(input int cfg_index, input logic [31:0] word);
     job_t job;
     int   points;
@@ -350,7 +362,9 @@ module lsd_tb;
     if (job.nt > job.ii) job.ii = job.nt;
     if ((2 * job.p + 13 + 4 * NumCores - 1) / (4 * NumCores) > job.ii)
       job.ii = (2 * job.p + 13 + 4 * NumCores - 1) / (4 * NumCores);
-    job.l = 2 * job.p + 2 * job.nt + 34;
+    if (!model_latency.exists(word & FiguresMask))
+      $fatal(1, "lsd_tb: meta.json gives no figures for configuration 0x%08h", word);
+    job.l = model_latency[word&FiguresMask];
     return job;
   endfunction
 
@@ -520,6 +534,36 @@ module lsd_tb;
       $fatal(1, "lsd_tb: meta.json %s is not a number: %s", path, meta[path]);
   endtask
 
+  // The model's figures of every configuration in use, P and II checked against the formulas
+  task automatic read_figures();
+    int count = 0;
+    while (meta.exists($sformatf("figures.%0d.word", count))) begin
+      int word;
+      int value;
+      meta_int($sformatf("figures.%0d.word", count), word);
+      meta_int($sformatf("figures.%0d.l", count), value);
+      model_latency[32'(word)&FiguresMask] = value;
+      count++;
+    end
+    if (!model_latency.exists(CfgReset & FiguresMask))
+      $fatal(1, "lsd_tb: meta.json gives no figures for the reset entry");
+    for (int i = 0; i < count; i++) begin
+      int   word;
+      int   value;
+      job_t cfg;
+      meta_int($sformatf("figures.%0d.word", i), word);
+      cfg = figures(0, 32'(word));
+      meta_int($sformatf("figures.%0d.p", i), value);
+      if (value != cfg.p)
+        $fatal(1, "lsd_tb: meta.json P of 0x%08h is %0d, the testbench derives %0d", word, value,
+               cfg.p);
+      meta_int($sformatf("figures.%0d.ii", i), value);
+      if (value != cfg.ii)
+        $fatal(1, "lsd_tb: meta.json II of 0x%08h is %0d, the testbench derives %0d", word, value,
+               cfg.ii);
+    end
+  endtask
+
   task automatic meta_bool(input string path, output bit value);
     if (!meta.exists(path)) $fatal(1, "lsd_tb: meta.json has no %s", path);
     if (meta[path] != "true" && meta[path] != "false")
@@ -561,6 +605,8 @@ module lsd_tb;
       epoch.first_write = write;
       epoch.parity_known = 1;
       epoch.flush_cycle = -1;
+      epoch.drain_cycle = -1;
+      epoch.reset_cycle = -1;
       epoch.chan_jobs_done = epoch.jobs;
       epoch.taken = epoch.vectors;
       if (epoch.finish == "flush") epoch.taken = epoch.take + 1;
@@ -619,6 +665,7 @@ module lsd_tb;
           cfg.epoch = e;
           cfg.number = job - epochs[e].first_job;
           meta_bool($sformatf("jobs.%0d.sync", job), cfg.sync);
+          meta_int($sformatf("jobs.%0d.sync_parity", job), cfg.sync_parity);
           jobs.push_back(cfg);
           job_open = 1;
           rows = 0;
@@ -687,6 +734,14 @@ module lsd_tb;
     if (value != NumCores)
       $fatal(
           1, "lsd_tb: the case assumes %0d cores, the testbench is built for %0d", value, NumCores
+      );
+    meta_int("store_depth", value);
+    if (value != StoreDepth)
+      $fatal(
+          1,
+          "lsd_tb: the case assumes a store depth of %0d, the testbench is built for %0d",
+          value,
+          StoreDepth
       );
     expect_meta("channel_beats", chan_source.beats());
     expect_meta("vector_beats", vec_source.beats());
@@ -972,6 +1027,9 @@ module lsd_tb;
       int   t = a + cfg.nt + 6;
       int   slot = (n / NumCores) % 2;
       int   s = t + 12 + ((t + 12 + slot) % 2);
+      // A vector accepted while the sink drains ahead of a short flush waited on the freeze, so
+      // only the lower bounds of the rule hold for it
+      bit   drained = epochs[e].drain_cycle >= 0 && longint'(a) >= epochs[e].drain_cycle;
       if (epochs[e].flush_cycle >= 0 && longint'(a) >= epochs[e].flush_cycle) break;
       accept.push_back(a);
       context_time.push_back(t);
@@ -979,7 +1037,7 @@ module lsd_tb;
       vectors_accepted++;
 
       // Cycles that the model predicts after a job that waited for its banks
-      if (exact && expected_segment[v] >= 0) begin
+      if (exact && !drained && expected_segment[v] >= 0) begin
         int present = int'(vec_source.present_cycle[handshake]);
         if (n == 0 || expected_segment[v] != expected_segment[v-1]) begin
           segment_first  = a;
@@ -1021,7 +1079,7 @@ module lsd_tb;
         if (random_ready) continue;
         if (present > earliest) earliest = present;
         // Only condition 1 binds once the vectors of the same core before it share the job
-        if (same_job_behind(v, n) && a != earliest)
+        if (same_job_behind(v, n) && a != earliest && !drained)
           fail($sformatf(
                "vector=%0d accepted in cycle %0d, expected %0d within its job", v, a, earliest));
         if (!epochs[e].parity_known) continue;
@@ -1053,6 +1111,38 @@ module lsd_tb;
              ));
       measured_rate = rate;
     end
+  endtask
+
+  // Handshake record for the model's acceptance check. Advance may be low from the first cycle in
+  // which an LLR beat waited, so the record gives that cycle with every epoch.
+  task automatic write_trace();
+    int fd;
+    if (trace_path == "") return;
+    fd = $fopen(trace_path, "w");
+    if (fd == 0) $fatal(1, "lsd_tb: cannot write %s", trace_path);
+    for (int e = 0; e < epochs.size(); e++) begin
+      int chan_end = (e + 1 < epochs.size()) ? epochs[e+1].chan_base : chan_source.accepted();
+      int vec_end = (e + 1 < epochs.size()) ? epochs[e+1].vec_base : vec_source.accepted();
+      longint stop = -1;
+      longint stall = -1;
+      if (llr_sink.stall_cycle.size() > epochs[e].stall_base)
+        stall = longint'(llr_sink.stall_cycle[epochs[e].stall_base]);
+      if (epochs[e].finish == "flush") stop = epochs[e].flush_cycle;
+      if (epochs[e].finish == "reset") stop = epochs[e].reset_cycle;
+      $fdisplay(fd, "epoch %0d stall %0d stop %0d parity %0d", e, stall, stop,
+                epochs[e].parity_known ? 0 : -1);
+      for (int i = epochs[e].chan_base; i < chan_end; i++)
+        $fdisplay(fd, "chan %0d %0d %0d", i - epochs[e].chan_base, chan_source.present_cycle[i],
+                  chan_source.handshake_cycle[i]);
+      for (int i = epochs[e].vec_base; i < vec_end; i++)
+        $fdisplay(fd, "vec %0d %0d %0d", i - epochs[e].vec_base, vec_source.present_cycle[i],
+                  vec_source.handshake_cycle[i]);
+      if (epochs[e].finish != "none" && vec_source.abandoned.exists(vec_end))
+        $fdisplay(fd, "pending %0d %0d", vec_end - epochs[e].vec_base,
+                  vec_source.abandoned[vec_end]);
+    end
+    $fdisplay(fd, "end");
+    $fclose(fd);
   endtask
 
   task automatic check_final_registers();
@@ -1117,6 +1207,31 @@ module lsd_tb;
         expected_data.size()
     );
   endfunction
+
+  // Flush cycles by the state of the advance tree, read from the design
+  int flush_cycles;
+  int flush_frozen_cycles;
+  int flush_window_cycles;
+  bit leaves_low;
+  bit leaves_high;
+
+  assign leaves_low = (dut.core_advance == '0) && (dut.dispatch_advance == '0) &&
+      (dut.store_advance == '0) && (dut.rotate_advance == '0) && (dut.backend_advance == '0) &&
+      (dut.outbuf_advance == '0);
+  assign leaves_high = (&dut.core_advance) && (&dut.dispatch_advance) && (&dut.store_advance) &&
+      (&dut.rotate_advance) && (&dut.backend_advance) && (&dut.outbuf_advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_cycles <= 0;
+      flush_frozen_cycles <= 0;
+      flush_window_cycles <= 0;
+    end else if (dut.regs_flush) begin
+      flush_cycles <= flush_cycles + 1;
+      if (leaves_low) flush_frozen_cycles <= flush_frozen_cycles + 1;
+      if (!dut.advance_lead && leaves_high) flush_window_cycles <= flush_window_cycles + 1;
+    end
+  end
 
   // Watchdog and masked interrupt
   always @(posedge clk) begin
@@ -1188,6 +1303,16 @@ module lsd_tb;
         if (vec_source.aborted) return;
       end
       wait_for_banks(e, j);
+
+      // The source presents its first beat in the cycle after the one it is started in
+      if (jobs[j].sync_parity >= 0) begin
+        @(posedge clk);
+        #200ps;
+        if (int'((cycle + 64'd1) % 64'd2) != jobs[j].sync_parity) begin
+          @(posedge clk);
+          #200ps;
+        end
+      end
       next = first;
     end
     if (stop > next) vec_source.send_range(next, stop - next);
@@ -1240,6 +1365,9 @@ module lsd_tb;
   task automatic flush_epoch(input int e);
     logic [31:0] status;
     int polls = 0;
+    int pulse_cycles;
+    int pulse_frozen;
+    int pulse_window;
     while (!(llr_sink.received() == epochs[e].llr_base + epochs[e].take && m_axis_llr_tvalid
              && vec_source.stalled_cycles() >= 150 && chan_source.stalled_cycles() >= 150)) begin
       @(posedge clk);
@@ -1257,15 +1385,51 @@ module lsd_tb;
            ));
     check_stalled_banks(e);
 
-    vec_source.abort_request  = 1;
+    // A short flush starts from a full output buffer with the path frozen and a beat waiting at
+    // the back end's output. In the frozen form every leaf is low in every flush cycle. In the
+    // window form the sink first takes three beats, so the leaves rise with the fill at five, the
+    // waiting beat makes it six, and the flush lands while the lead is low and the leaves are
+    // still high.
+    if (flush_pulse != "") begin
+      if (dut.u_outbuf.count_q != 4'd8 || !leaves_low || !dut.beat_valid)
+        fail($sformatf(
+             "flush: expected a full buffer, a frozen path and a waiting beat (fill %0d, beat %b)",
+             dut.u_outbuf.count_q,
+             dut.beat_valid
+             ));
+      if (flush_pulse == "window") begin
+        epochs[e].drain_cycle = longint'(cycle);
+        llr_sink.stop_after += 3;
+        epochs[e].taken += 3;
+        while (dut.u_outbuf.count_q != 4'd5) @(posedge clk);
+      end
+    end
+    pulse_cycles = flush_cycles;
+    pulse_frozen = flush_frozen_cycles;
+    pulse_window = flush_window_cycles;
+
+    vec_source.abort_request = 1;
     chan_source.abort_request = 1;
     write_register(RegCtrl, 32'h1, 1'b0);
     epochs[e].flush_cycle = longint'(cycle) - 1;
+    if (flush_pulse != "") begin
+      write_register(RegCtrl, 32'h0, 1'b0);
+      repeat (2) @(posedge clk);
+      pulse_cycles = flush_cycles - pulse_cycles;
+      pulse_frozen = flush_frozen_cycles - pulse_frozen;
+      pulse_window = flush_window_cycles - pulse_window;
+      $display("lsd_tb: short flush of %0d cycles, %0d with every leaf low, %0d with the lead low",
+               pulse_cycles, pulse_frozen, pulse_window);
+      if (flush_pulse == "frozen" && (pulse_cycles == 0 || pulse_frozen != pulse_cycles))
+        fail("flush: a leaf was high in a cycle of the short flush");
+      if (flush_pulse == "window" && pulse_window == 0)
+        fail("flush: no cycle of the short flush had the lead low and the leaves high");
+    end
 
     // Inputs are ready from the cycle after the write, the LLR beat stays presented
     repeat (32) begin
       @(posedge clk);
-      if (s_axis_chan_tready !== 1'b1 || s_axis_vec_tready !== 1'b1)
+      if (flush_pulse == "" && (s_axis_chan_tready !== 1'b1 || s_axis_vec_tready !== 1'b1))
         fail($sformatf(
              "flush: input tready low in cycle %0d (channel %b, vector %b)",
              cycle,
@@ -1287,14 +1451,21 @@ module lsd_tb;
            llr_sink.received() - epochs[e].llr_base,
            epochs[e].taken
            ));
-    forever begin
+    if (flush_pulse != "") begin
+      // FLUSH is already clear, so the block is idle with both banks FREE and FLUSHED low
       read_register(RegStatus, status);
-      if (status[5] || polls == 1000) break;
-      polls++;
+      if (status[5:0] != 6'b00_0000)
+        fail($sformatf("flush: STATUS 0x%08h, expected idle with both banks FREE", status));
+    end else begin
+      forever begin
+        read_register(RegStatus, status);
+        if (status[5] || polls == 1000) break;
+        polls++;
+      end
+      if (status[5:0] != 6'b10_0000)
+        fail($sformatf("flush: STATUS 0x%08h, expected FLUSHED with both banks FREE", status));
+      write_register(RegCtrl, 32'h0, 1'b0);
     end
-    if (status[5:0] != 6'b10_0000)
-      fail($sformatf("flush: STATUS 0x%08h, expected FLUSHED with both banks FREE", status));
-    write_register(RegCtrl, 32'h0, 1'b0);
     expect_register(RegStatus, 32'h0000_0020, 32'h0, "FLUSHED after FLUSH is cleared");
     epoch_over = 1;
   endtask
@@ -1307,6 +1478,7 @@ module lsd_tb;
     @(posedge clk);
     #600ps;
     rst_n = 1'b0;
+    epochs[e].reset_cycle = longint'(cycle);
     epochs[e].chan_jobs_done = 0;
     repeat (6) begin
       @(posedge clk);
@@ -1368,6 +1540,7 @@ module lsd_tb;
     epochs[e].vec_base = vec_source.accepted();
     epochs[e].llr_base = llr_sink.received();
     epochs[e].parity_known = !llr_sink.stalled;
+    epochs[e].stall_base = llr_sink.stall_cycle.size();
     if (e > 0 && !after_reset) write_entries(e);
     if (epochs[e].finish == "flush") llr_sink.stop_after = epochs[e].llr_base + epochs[e].take;
     $display("lsd_tb: epoch %0d starts in cycle %0d, ends with %s", e, cycle, epochs[e].finish);
@@ -1426,6 +1599,10 @@ module lsd_tb;
     void'($value$plusargs("gaps=%d", gap_percent));
     void'($value$plusargs("timeout=%d", timeout));
     void'($value$plusargs("rate=%d", required_rate));
+    void'($value$plusargs("flush_pulse=%s", flush_pulse));
+    if (flush_pulse != "" && flush_pulse != "frozen" && flush_pulse != "window")
+      $fatal(1, "lsd_tb: +flush_pulse must be frozen or window");
+    void'($value$plusargs("trace=%s", trace_path));
     if (ready_mode == "random") random_ready = 1;
     else if (ready_mode != "high") $fatal(1, "lsd_tb: +tready must be high or random");
     if (gap_percent < 0 || gap_percent > 90) $fatal(1, "lsd_tb: +gaps must be 0 to 90");
@@ -1435,6 +1612,7 @@ module lsd_tb;
     vec_source.load({case_dir, "/vec.txt"});
     read_expected({case_dir, "/llr.txt"});
     read_meta({case_dir, "/meta.json"});
+    read_figures();
     read_epochs();
     derive_jobs();
     check_case();
@@ -1453,6 +1631,7 @@ module lsd_tb;
     reset_design();
     configure();
     for (int e = 0; e < epochs.size(); e++) run_epoch(e);
+    write_trace();
 
     check_final_registers();
     if (apb.wait_cycles != 0)
