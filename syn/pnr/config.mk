@@ -18,8 +18,8 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-# A unit alone has thousands of ports (lsd_dispatch has 17,009), so its die is
-# sized for pins on every track of two layers each way rather than for its cells.
+# lsd_dispatch alone has 17,009 ports, so its die is sized for its pins, which go
+# on every track of two layers each way, rather than for its cells.
 export CORE_UTILIZATION = 50
 ifeq ($(DESIGN_NAME),lsd_dispatch)
   export CORE_UTILIZATION = 15
