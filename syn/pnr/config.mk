@@ -18,7 +18,7 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-# lsd_dispatch alone has 17,009 ports, so its die is sized for its pins, which go
+# lsd_dispatch alone has about 17,000 ports, so its die is sized for its pins, which go
 # on every track of two layers each way, rather than for its cells.
 export CORE_UTILIZATION = 50
 ifeq ($(DESIGN_NAME),lsd_dispatch)
