@@ -89,7 +89,7 @@ def passes(row):
 def table(rows):
     head = ["run", "cells", "area um2", "nets routed", "DRC"]
     for corner in CORNERS:
-        head += [f"{corner} setup WNS / TNS (ps)", f"{corner} hold WNS / TNS (ps)"]
+        head += [f"{corner} setup (ps)", f"{corner} hold (ps)"]
     head += ["wall (min)", "result"]
     body = []
     for row in rows:
