@@ -11,6 +11,14 @@ TESTS :=
 include tools/tools.mk
 include $(sort $(wildcard dv/*/test.mk))
 
+# Tests run in parallel under make -j, with the core count in the continuous integration. To stay
+# safe there, a new test adds its name to TESTS, records its result through dv/scripts/run_test.sh,
+# and builds and writes only in its own folder under $(BUILD). A model or generated file that
+# several tests share is built under flock, and best once beforehand by an order-only prerequisite
+# that ignores a failure (core-model in dv/core/test.mk), so no test holds a job slot while it
+# waits on the lock. Every top-level test waits for the top-level model in this way.
+$(addprefix test-,$(filter top_%,$(TESTS))): | top-model
+
 .PHONY: all lint test elab clean timing-table
 
 all: lint test

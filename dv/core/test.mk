@@ -31,10 +31,24 @@ test-core_child_order:
 	  '$(MAKE) --no-print-directory $(CORE_BUILD)/child_order/tb && \
 	  $(CORE_BUILD)/child_order/tb $(CORE_RUN)'
 
+# Five tests share the core model. It is built first, outside the tests, so none of them holds a
+# job slot while another builds it. A failed build is ignored there, because every test builds
+# again under the lock and records the failure.
+CORE_SHARED := core_required core_ties core_sweep core_random core_flush
+CORE_LOCKED_MAKE := flock $(CORE_BUILD)/core.lock $(MAKE) --no-print-directory $(CORE_BUILD)/core/tb
+
+.PHONY: core-model
+core-model:
+	@mkdir -p $(CORE_BUILD)
+	-@$(CORE_LOCKED_MAKE) >$(CORE_BUILD)/core_model.log 2>&1
+
+$(addprefix test-,$(CORE_SHARED)): | core-model
+
 # core_run: name, generator options, testbench options
 define core_run
+	@mkdir -p $(CORE_BUILD)
 	@dv/scripts/run_test.sh $(1) bash -c \
-	  '$(MAKE) --no-print-directory $(CORE_BUILD)/core/tb && \
+	  '$(CORE_LOCKED_MAKE) && \
 	  $(CORE_GEN) $(2) --out $(CORE_BUILD)/$(1).txt && \
 	  $(CORE_BUILD)/core/tb $(CORE_RUN) +stim=$(CORE_BUILD)/$(1).txt $(3)'
 endef

@@ -12,14 +12,26 @@ TESTS += qr_lint qr_rsqrt qr_unit qr_unit_gaps qr_bound
 .PHONY: test-qr_lint test-qr_rsqrt test-qr_unit test-qr_unit_gaps test-qr_bound
 
 $(QR_BUILD)/unit/tb: $(QR_RTL) rtl/lsd_qr.f dv/qr/tb_qr.sv dv/qr/lint.vlt
+	@mkdir -p $(QR_BUILD)
 	$(VERILATOR) $(QR_VFLAGS) -Mdir $(QR_BUILD)/unit -o tb dv/qr/lint.vlt -f rtl/lsd_qr.f \
 	  dv/qr/tb_qr.sv --top-module tb_qr
 
 $(QR_BUILD)/rsqrt/tb: rtl/lsd_pkg.sv rtl/lsd_qr_pkg.sv rtl/lsd_rsqrt_table.sv rtl/lsd_rsqrt.sv \
     dv/qr/tb_rsqrt.sv dv/qr/lint.vlt
+	@mkdir -p $(QR_BUILD)
 	$(VERILATOR) $(QR_VFLAGS) -Mdir $(QR_BUILD)/rsqrt -o tb dv/qr/lint.vlt rtl/lsd_pkg.sv \
 	  rtl/lsd_qr_pkg.sv rtl/lsd_rsqrt_table.sv rtl/lsd_rsqrt.sv dv/qr/tb_rsqrt.sv \
 	  --top-module tb_rsqrt
+
+# Both unit tests share one model, built first under a lock for the reason given in the core tests
+QR_LOCKED_MAKE := flock $(QR_BUILD)/unit.lock $(MAKE) --no-print-directory $(QR_BUILD)/unit/tb
+
+.PHONY: qr-model
+qr-model:
+	@mkdir -p $(QR_BUILD)
+	-@$(QR_LOCKED_MAKE) >$(QR_BUILD)/unit_model.log 2>&1
+
+test-qr_unit test-qr_unit_gaps: | qr-model
 
 # The generated table must match its generator
 test-qr_lint:
@@ -41,7 +53,7 @@ test-qr_rsqrt:
 test-qr_unit:
 	@mkdir -p $(QR_BUILD)
 	@dv/scripts/run_test.sh qr_unit bash -c '\
-	  $(MAKE) --no-print-directory $(QR_BUILD)/unit/tb && \
+	  $(QR_LOCKED_MAKE) && \
 	  $(QR_GEN) --seed 1 --count 1000 --flushes 2 \
 	    --stim $(QR_BUILD)/unit.stim --expect $(QR_BUILD)/unit.expect && \
 	  $(QR_BUILD)/unit/tb $(QR_RUN) +stim=$(QR_BUILD)/unit.stim +expect=$(QR_BUILD)/unit.expect'
@@ -49,7 +61,7 @@ test-qr_unit:
 test-qr_unit_gaps:
 	@mkdir -p $(QR_BUILD)
 	@dv/scripts/run_test.sh qr_unit_gaps bash -c '\
-	  $(MAKE) --no-print-directory $(QR_BUILD)/unit/tb && \
+	  $(QR_LOCKED_MAKE) && \
 	  $(QR_GEN) --seed 2 --count 600 --flushes 4 --gap-from 100 --max-gap 70 \
 	    --stim $(QR_BUILD)/gaps.stim --expect $(QR_BUILD)/gaps.expect && \
 	  $(QR_BUILD)/unit/tb $(QR_RUN) +stim=$(QR_BUILD)/gaps.stim +expect=$(QR_BUILD)/gaps.expect'

@@ -5,6 +5,7 @@ name=$1
 shift
 mkdir -p build/results build/logs
 log=build/logs/$name.log
+begin=$SECONDS
 if "$@" >"$log" 2>&1; then
   result=PASS
 else
@@ -14,6 +15,8 @@ if grep -qx "$name" dv/known_failures.txt 2>/dev/null; then
   [ "$result" = FAIL ] && result=XFAIL || result=XPASS
 fi
 echo "$result" >build/results/"$name"
-echo "$result $name"
-[ "$result" = FAIL ] && tail -n 20 "$log"
+# One write, so lines of tests that run in parallel do not interleave
+report="$result $name ($((SECONDS - begin)) s)"
+[ "$result" = FAIL ] && report+=$'\n'$(tail -n 20 "$log")
+printf '%s\n' "$report"
 exit 0

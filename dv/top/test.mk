@@ -12,7 +12,7 @@ TOP_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial uni
   --top-module lsd_tb --Mdir $(TOP_DIR)/obj -o Vlsd_tb --build-jobs 2 \
   +define+LSD_NUM_CORES=$(TOP_NUM_CORES) +define+LSD_STORE_DEPTH=$(TOP_STORE_DEPTH)
 
-.PHONY: top-build top-sim
+.PHONY: top-build top-model top-sim
 
 # The simulator skips regeneration when no source changed, so the build always runs. Tests may
 # run in parallel, so the build and the case generation hold a lock.
@@ -21,6 +21,12 @@ top-build:
 	@mkdir -p $(TOP_DIR)
 	flock $(TOP_DIR)/.lock $(VERILATOR) $(TOP_VFLAGS) rtl/lsd_lint.vlt \
 	  -f $(RTL_F) -f rtl/lsd_checkers.f -f dv/tb/lsd_tb.f
+
+# Built before the tests start, so no test holds a job slot while it waits on the lock. A failed
+# build is ignored here, because every test builds again and records the failure.
+top-model:
+	@mkdir -p $(TOP_DIR)
+	-@$(MAKE) --no-print-directory top-build >$(TOP_DIR)/model.log 2>&1
 
 $(BUILD)/cases/%/meta.json: dv/tests/cases/%.json dv/model/gen_case.py dv/model/lsd_model.py
 	rm -rf $(@D).tmp

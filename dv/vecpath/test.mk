@@ -103,16 +103,28 @@ $(VECPATH_BUILD)/dispatch1/tb: $(VECPATH_DISPATCH_SRC) $(VECPATH_LINT)
 	$(VERILATOR) $(VECPATH_VFLAGS) -Mdir $(VECPATH_BUILD)/dispatch1 -o tb $(VECPATH_LINT) \
 	  $(VECPATH_DISPATCH_SRC) --top-module tb_dispatch -GNUM_CORES=1
 
+# Two tests share the eight-core model, built first under a lock for the reason given in the core
+# tests
+VECPATH_DISPATCH8_MAKE := flock $(VECPATH_BUILD)/dispatch8.lock $(MAKE) --no-print-directory \
+  $(VECPATH_BUILD)/dispatch8/tb
+
+.PHONY: vecpath-dispatch-model
+vecpath-dispatch-model:
+	@mkdir -p $(VECPATH_BUILD)
+	-@$(VECPATH_DISPATCH8_MAKE) >$(VECPATH_BUILD)/dispatch8_model.log 2>&1
+
+test-vecpath_dispatch test-vecpath_dispatch_freeze: | vecpath-dispatch-model
+
 test-vecpath_dispatch:
 	@dv/scripts/run_test.sh vecpath_dispatch bash -c \
-	  '$(MAKE) --no-print-directory $(VECPATH_BUILD)/dispatch8/tb && \
+	  '$(VECPATH_DISPATCH8_MAKE) && \
 	   $(PYTHON) dv/vecpath/gen_dispatch.py $(VECPATH_BUILD)/dispatch8/cases 21 8 && \
 	   $(VECPATH_BUILD)/dispatch8/tb +dir=$(VECPATH_BUILD)/dispatch8/cases +seed=21 \
 	     +freeze=0 $(VECPATH_RUN)'
 
 test-vecpath_dispatch_freeze:
 	@dv/scripts/run_test.sh vecpath_dispatch_freeze bash -c \
-	  '$(MAKE) --no-print-directory $(VECPATH_BUILD)/dispatch8/tb && \
+	  '$(VECPATH_DISPATCH8_MAKE) && \
 	   $(PYTHON) dv/vecpath/gen_dispatch.py $(VECPATH_BUILD)/dispatch8/freeze_cases 23 8 && \
 	   $(VECPATH_BUILD)/dispatch8/tb +dir=$(VECPATH_BUILD)/dispatch8/freeze_cases +seed=23 \
 	     +freeze=30 $(VECPATH_RUN)'
