@@ -10,36 +10,60 @@ COV_SKIP := jobs_lint jobs_header qr_lint qr_bound backend_lint model_selfcheck 
   mutants_%
 COV_TESTS = $(filter-out $(COV_SKIP),$(TESTS))
 
-.PHONY: coverage
+.PHONY: coverage coverage-tree coverage-run coverage-tests coverage-report ci-tests
 
 # The tests run in a copy of the sources, so their builds, results and logs stay under the
 # coverage folder and an edit during the run cannot mix two versions of a file. Copies keep their
 # times, so a unit model is rebuilt only when its sources changed.
-coverage:
+coverage-tree:
 	@rm -rf $(COV_DATA) $(COV_TREE)/build/results $(COV_TREE)/build/logs $(COV_DIR)/annotated
 	@mkdir -p $(COV_DATA) $(COV_TREE)/build
 	@for entry in $(filter-out $(BUILD),$(wildcard *)); do \
 	  rm -rf $(COV_TREE)/$$entry && cp -a $$entry $(COV_TREE)/$$entry || exit 1; \
 	done
-	@# Some unit builds write two folders deep without creating the first one
-	@mkdir -p $(addprefix $(COV_TREE)/build/,$(notdir $(wildcard dv/*)))
+
+# Every simulation test in the copy, in parallel under make -j. The models carry line, branch and
+# cover point counters and keep their assertions, so one run gives both the test result and the
+# coverage data.
+coverage-run: coverage-tree
 	@start=$$(date +%s); \
 	COVERAGE_VERILATOR='$(VERILATOR)' COVERAGE_DATA=$(abspath $(COV_DATA)) \
 	  $(MAKE) --no-print-directory -C $(COV_TREE) -k \
 	  VERILATOR=$(abspath $(COV_TREE))/dv/coverage/verilator_cov.sh $(addprefix test-,$(COV_TESTS)); \
-	$(PYTHON) dv/scripts/summary.py $(COV_TREE)/build/results $(COV_TESTS); tests=$$?; \
-	echo "coverage: tests took $$(( $$(date +%s) - start )) s"; \
-	merged=0; \
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat && \
+	echo "coverage: tests took $$(( $$(date +%s) - start )) s"
+
+coverage-tests: coverage-run
+	@$(PYTHON) dv/scripts/summary.py $(COV_TREE)/build/results $(COV_TESTS)
+
+# Figures from the data of the last run
+coverage-report:
+	@$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat && \
 	  (cd $(COV_TREE) && $(VERILATOR_COVERAGE) --annotate $(abspath $(COV_DIR))/annotated \
-	    --annotate-min 1 $(abspath $(COV_DIR))/merged.dat) >$(COV_DIR)/annotate.log || merged=1; \
-	report=1; \
-	if [ $$merged = 0 ]; then \
-	  $(PYTHON) dv/coverage/report.py $(COV_DIR)/merged.dat \
-	    --exclusions $(COV_TREE)/dv/coverage/exclusions.txt --tree $(COV_TREE) \
-	    --report $(COV_DIR)/report.txt; report=$$?; \
-	else \
-	  echo "FAIL: the coverage data could not be merged"; \
-	fi; \
+	    --annotate-min 1 $(abspath $(COV_DIR))/merged.dat) >$(COV_DIR)/annotate.log || \
+	  { echo "FAIL: the coverage data could not be merged"; exit 1; }
+	@$(PYTHON) dv/coverage/report.py $(COV_DIR)/merged.dat \
+	  --exclusions $(COV_TREE)/dv/coverage/exclusions.txt --tree $(COV_TREE) \
+	  --report $(COV_DIR)/report.txt
+
+# The figures are printed even when a test fails
+coverage:
+	@$(MAKE) --no-print-directory coverage-tests; tests=$$?; \
+	$(MAKE) --no-print-directory coverage-report; report=$$?; \
 	[ $$tests = 0 ] || echo "FAIL: a test failed, see $(COV_TREE)/build/logs"; \
 	[ $$tests = 0 ] && [ $$report = 0 ]
+
+# Every test but the mutant runs, once: the simulation tests as in the coverage run and the others
+# in this tree, all in one parallel make. Results and logs of both go to build/results and
+# build/logs, and make coverage-report then gives the figures without building again.
+CI_TESTS = $(filter-out mutants_%,$(TESTS))
+
+ci-tests:
+	@rm -rf $(BUILD)/results
+	@$(MAKE) --no-print-directory -k coverage-run \
+	  $(addprefix test-,$(filter-out $(COV_TESTS),$(CI_TESTS))); \
+	mkdir -p $(BUILD)/results $(BUILD)/logs; \
+	for test in $(filter $(COV_TESTS),$(CI_TESTS)); do \
+	  cp -p $(COV_TREE)/build/results/$$test $(BUILD)/results/ 2>/dev/null; \
+	  cp -p $(COV_TREE)/build/logs/$$test.log $(BUILD)/logs/ 2>/dev/null; \
+	done; \
+	$(PYTHON) dv/scripts/summary.py $(BUILD)/results $(CI_TESTS)

@@ -33,8 +33,9 @@ case $exe in
 esac
 
 # The C++ is built without optimization, because these models run for seconds and the
-# optimized build of the top level alone takes minutes on two cores.
-$real --coverage-line --coverage-user \
+# optimized build of the top level alone takes minutes on two cores. Assertions stay on, so the
+# same runs give the test results.
+$real --coverage-line --coverage-user --assert \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "$@"
 
 # Each run of the model writes its own data file. The executable becomes a script that names
