@@ -7,9 +7,11 @@ TOP_STORE_DEPTH ?= 1024
 TOP_TIMEOUT ?= 200000
 TOP_SEED ?= 1
 TOP_ARGS ?=
+# The model's C++ compile is the longest step of the tests, so a full machine can give it more jobs
+TOP_BUILD_JOBS ?= 2
 
 TOP_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-  --top-module lsd_tb --Mdir $(TOP_DIR)/obj -o Vlsd_tb --build-jobs 2 \
+  --top-module lsd_tb --Mdir $(TOP_DIR)/obj -o Vlsd_tb --build-jobs $(TOP_BUILD_JOBS) \
   +define+LSD_NUM_CORES=$(TOP_NUM_CORES) +define+LSD_STORE_DEPTH=$(TOP_STORE_DEPTH)
 
 .PHONY: top-build top-model top-sim
