@@ -7,6 +7,7 @@ PYTHON ?= python3
 
 RTL_F := rtl/lsd_top.f
 TESTS :=
+TEST_MODELS :=
 
 include tools/tools.mk
 include $(sort $(wildcard dv/*/test.mk))
@@ -15,8 +16,9 @@ include $(sort $(wildcard dv/*/test.mk))
 # safe there, a new test adds its name to TESTS, records its result through dv/scripts/run_test.sh,
 # and builds and writes only in its own folder under $(BUILD). A model or generated file that
 # several tests share is built under flock, and best once beforehand by an order-only prerequisite
-# that ignores a failure (core-model in dv/core/test.mk), so no test holds a job slot while it
-# waits on the lock. Every top-level test waits for the top-level model in this way.
+# that ignores a failure and is listed in TEST_MODELS (core-model in dv/core/test.mk), so no test
+# holds a job slot while it waits on the lock. Every top-level test waits for the top-level model
+# in this way.
 $(addprefix test-,$(filter top_%,$(TESTS))): | top-model
 
 .PHONY: all lint test elab clean timing-table
@@ -32,7 +34,7 @@ lint:
 
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)); \
+	@$(MAKE) --no-print-directory -k $(TEST_MODELS) $(addprefix test-,$(TESTS)); \
 	  $(PYTHON) dv/scripts/summary.py $(BUILD)/results $(TESTS)
 
 timing-table:

@@ -37,6 +37,8 @@ test-core_child_order:
 CORE_SHARED := core_required core_ties core_sweep core_random core_flush
 CORE_LOCKED_MAKE := flock $(CORE_BUILD)/core.lock $(MAKE) --no-print-directory $(CORE_BUILD)/core/tb
 
+TEST_MODELS += core-model
+
 .PHONY: core-model
 core-model:
 	@mkdir -p $(CORE_BUILD)

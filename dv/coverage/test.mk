@@ -29,7 +29,8 @@ coverage-run: coverage-tree
 	@start=$$(date +%s); \
 	COVERAGE_VERILATOR='$(VERILATOR)' COVERAGE_DATA=$(abspath $(COV_DATA)) \
 	  $(MAKE) --no-print-directory -C $(COV_TREE) -k \
-	  VERILATOR=$(abspath $(COV_TREE))/dv/coverage/verilator_cov.sh $(addprefix test-,$(COV_TESTS)); \
+	  VERILATOR=$(abspath $(COV_TREE))/dv/coverage/verilator_cov.sh \
+	  $(TEST_MODELS) $(addprefix test-,$(COV_TESTS)); \
 	echo "coverage: tests took $$(( $$(date +%s) - start )) s"
 
 coverage-tests: coverage-run

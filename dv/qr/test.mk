@@ -26,6 +26,8 @@ $(QR_BUILD)/rsqrt/tb: rtl/lsd_pkg.sv rtl/lsd_qr_pkg.sv rtl/lsd_rsqrt_table.sv rt
 # Both unit tests share one model, built first under a lock for the reason given in the core tests
 QR_LOCKED_MAKE := flock $(QR_BUILD)/unit.lock $(MAKE) --no-print-directory $(QR_BUILD)/unit/tb
 
+TEST_MODELS += qr-model
+
 .PHONY: qr-model
 qr-model:
 	@mkdir -p $(QR_BUILD)

@@ -25,7 +25,10 @@ top-build:
 	  -f $(RTL_F) -f rtl/lsd_checkers.f -f dv/tb/lsd_tb.f
 
 # Built before the tests start, so no test holds a job slot while it waits on the lock. A failed
-# build is ignored here, because every test builds again and records the failure.
+# build is ignored here, because every test builds again and records the failure. It goes ahead
+# of the other shared models because it takes longest.
+TEST_MODELS := top-model $(TEST_MODELS)
+
 top-model:
 	@mkdir -p $(TOP_DIR)
 	-@$(MAKE) --no-print-directory top-build >$(TOP_DIR)/model.log 2>&1

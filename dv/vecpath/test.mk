@@ -108,6 +108,8 @@ $(VECPATH_BUILD)/dispatch1/tb: $(VECPATH_DISPATCH_SRC) $(VECPATH_LINT)
 VECPATH_DISPATCH8_MAKE := flock $(VECPATH_BUILD)/dispatch8.lock $(MAKE) --no-print-directory \
   $(VECPATH_BUILD)/dispatch8/tb
 
+TEST_MODELS += vecpath-dispatch-model
+
 .PHONY: vecpath-dispatch-model
 vecpath-dispatch-model:
 	@mkdir -p $(VECPATH_BUILD)
