@@ -17,9 +17,9 @@ include $(sort $(wildcard dv/*/test.mk))
 # and builds and writes only in its own folder under $(BUILD). A model or generated file that
 # several tests share is built under flock, and best once beforehand by an order-only prerequisite
 # that ignores a failure and is listed in TEST_MODELS (core-model in dv/core/test.mk), so no test
-# holds a job slot while it waits on the lock. Every top-level test waits for the top-level model
-# in this way.
-$(addprefix test-,$(filter top_%,$(TESTS))): | top-model
+# holds a job slot while it waits on the lock. Every top-level test waits in this way for the
+# top-level model and the cases.
+$(addprefix test-,$(filter top_%,$(TESTS))): | top-model top-cases
 
 .PHONY: all lint test elab clean timing-table
 

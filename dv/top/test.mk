@@ -14,7 +14,7 @@ TOP_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial uni
   --top-module lsd_tb --Mdir $(TOP_DIR)/obj -o Vlsd_tb --build-jobs $(TOP_BUILD_JOBS) \
   +define+LSD_NUM_CORES=$(TOP_NUM_CORES) +define+LSD_STORE_DEPTH=$(TOP_STORE_DEPTH)
 
-.PHONY: top-build top-model top-sim
+.PHONY: top-build top-model top-cases top-sim
 
 # The simulator skips regeneration when no source changed, so the build always runs. Tests may
 # run in parallel, so the build and the case generation hold a lock.
@@ -27,11 +27,19 @@ top-build:
 # Built before the tests start, so no test holds a job slot while it waits on the lock. A failed
 # build is ignored here, because every test builds again and records the failure. It goes ahead
 # of the other shared models because it takes longest.
-TEST_MODELS := top-model $(TEST_MODELS)
+TEST_MODELS := top-model top-cases $(TEST_MODELS)
 
 top-model:
 	@mkdir -p $(TOP_DIR)
 	-@$(MAKE) --no-print-directory top-build >$(TOP_DIR)/model.log 2>&1
+
+# Every case is generated in parallel while the model builds, because the tests would otherwise
+# queue on the case lock one after the other
+TOP_CASES := $(patsubst dv/tests/cases/%.json,$(BUILD)/cases/%/meta.json,$(wildcard dv/tests/cases/*.json))
+
+top-cases:
+	@mkdir -p $(BUILD)/cases
+	-@$(MAKE) --no-print-directory -k $(TOP_CASES) >$(BUILD)/cases/generate.log 2>&1
 
 $(BUILD)/cases/%/meta.json: dv/tests/cases/%.json dv/model/gen_case.py dv/model/lsd_model.py
 	rm -rf $(@D).tmp
