@@ -35,7 +35,8 @@ top-model:
 
 # Every case is generated in parallel while the model builds, because the tests would otherwise
 # queue on the case lock one after the other
-TOP_CASES := $(patsubst dv/tests/cases/%.json,$(BUILD)/cases/%/meta.json,$(wildcard dv/tests/cases/*.json))
+TOP_CASES := $(patsubst dv/tests/cases/%.json,$(BUILD)/cases/%/meta.json, \
+  $(wildcard dv/tests/cases/*.json))
 
 top-cases:
 	@mkdir -p $(BUILD)/cases
