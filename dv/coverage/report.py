@@ -44,13 +44,13 @@ def read_exclusions(path):
             sys.exit(f"error: {path}:{number}: expected 'file:line[-line] line|branch|any reason'")
         first = int(match.group(2))
         last = int(match.group(3) or first)
-        exclusions.append((match.group(1), first, last, match.group(4)))
+        exclusions.append((match.group(1), first, last, match.group(4), match.group(5)))
     return exclusions
 
 
 def excluded(exclusions, source, line, kind):
     """Index of the exclusion that covers the point, or None."""
-    for index, (path, first, last, what) in enumerate(exclusions):
+    for index, (path, first, last, what, _) in enumerate(exclusions):
         if path == source and first <= line <= last and what in (kind, "any"):
             return index
     return None
@@ -71,7 +71,7 @@ def main():
 
     points = read_points(args.data)
     exclusions = read_exclusions(args.exclusions)
-    used = set()
+    used = collections.Counter()
     excluded_points = 0
 
     # Line and branch points of the RTL
@@ -85,7 +85,7 @@ def main():
             continue
         index = excluded(exclusions, source, line, kind)
         if index is not None:
-            used.add(index)
+            used[index] += 1
             excluded_points += 1
             continue
         figure = files[source][kind]
@@ -116,6 +116,10 @@ def main():
     out.append(f"{'total':32} {line_figure:6.1f}% {total['line'][0]:4}/{total['line'][1]:<4} "
                f"{branch_figure:6.1f}% {total['branch'][0]:4}/{total['branch'][1]:<4}")
     out.append(f"excluded points: {excluded_points} ({len(exclusions)} entries in exclusions.txt)")
+    for index, (source, first, last, kind, reason) in enumerate(exclusions):
+        count = used[index]
+        out.append(f"  {source}:{first}-{last} {kind}, {count} point{'' if count == 1 else 's'}: "
+                   f"{reason}")
 
     # Cover points of the test plan, by label over every instance
     covers = "rtl/lsd_cover.sv"
@@ -145,7 +149,7 @@ def main():
     print(f"uncovered points are listed in {args.report}")
 
     failed = False
-    for source, first, last, kind in unused:
+    for source, first, last, kind, _ in unused:
         print(f"error: exclusion {source}:{first}-{last} {kind} matches no point")
         failed = True
     if absent:
