@@ -34,6 +34,16 @@ top-model:
 	@mkdir -p $(TOP_DIR)
 	-@$(MAKE) --no-print-directory top-build >$(TOP_DIR)/model.log 2>&1
 
+# The reduced builds of the one- and two-core tests start beside it
+TEST_MODELS += top-model-1-64 top-model-2-64
+.PHONY: top-model-1-64 top-model-2-64
+
+top-model-1-64:
+	-@$(MAKE) --no-print-directory top-model TOP_NUM_CORES=1 TOP_STORE_DEPTH=64
+
+top-model-2-64:
+	-@$(MAKE) --no-print-directory top-model TOP_NUM_CORES=2 TOP_STORE_DEPTH=64
+
 # Every case is generated in parallel while the model builds, because the tests would otherwise
 # queue on the case lock one after the other
 TOP_CASES := $(patsubst dv/tests/cases/%.json,$(BUILD)/cases/%/meta.json, \
