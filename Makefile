@@ -7,9 +7,19 @@ PYTHON ?= python3
 
 RTL_F := rtl/lsd_top.f
 TESTS :=
+TEST_MODELS :=
 
 include tools/tools.mk
 include $(sort $(wildcard dv/*/test.mk))
+
+# Tests run in parallel under make -j, with the core count in the continuous integration. To stay
+# safe there, a new test adds its name to TESTS, records its result through dv/scripts/run_test.sh,
+# and builds and writes only in its own folder under $(BUILD). A model or generated file that
+# several tests share is built under flock, and best once beforehand by an order-only prerequisite
+# that ignores a failure and is listed in TEST_MODELS (core-model in dv/core/test.mk), so no test
+# holds a job slot while it waits on the lock. Every top-level test waits in this way for the
+# top-level model and the cases.
+$(addprefix test-,$(filter top_%,$(TESTS))): | top-model top-cases
 
 .PHONY: all lint test elab clean timing-table
 
@@ -24,7 +34,7 @@ lint:
 
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)); \
+	@$(MAKE) --no-print-directory -k $(TEST_MODELS) $(addprefix test-,$(TESTS)); \
 	  $(PYTHON) dv/scripts/summary.py $(BUILD)/results $(TESTS)
 
 timing-table:
