@@ -31,6 +31,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
 
+# Hold repair aims 10 ps past zero, because routed wires moved a register to
+# macro path of lsd_top_1 3 ps past what global routing had left it.
+export HOLD_SLACK_MARGIN = 10
+
 # Reset timing and per-corner reports
 export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_timed.tcl
