@@ -1,9 +1,12 @@
-// Channel interface and bank control unit test, with the register file and a QR stand-in
+// Channel interface and bank control unit test, with the register file and the QR unit or a
+// stand-in for it
 `timescale 1ns / 1ps
 
 module tb_lsd_chan
   import lsd_pkg::*;
-;
+#(
+    parameter bit REAL_QR = 1'b0
+);
 
   localparam realtime HALF_PERIOD = 1.25ns;
   localparam realtime SETTLE = 0.3ns;
@@ -172,19 +175,66 @@ module tb_lsd_chan
       .bank_job        (bank_job)
   );
 
-  tb_qr_standin #(
-      .DONE_DELAY(DONE_DELAY)
-  ) u_qr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .hold         (qr_hold),
-      .qr_in_valid  (qr_in_valid),
-      .qr_in_ready  (qr_in_ready),
-      .qr_in        (qr_in),
-      .qr_done_valid(qr_done_valid),
-      .qr_done_bank (qr_done_bank)
-  );
+  // The stand-in adds random back-pressure. The QR unit itself gives the READY time.
+  if (REAL_QR) begin : g_qr
+    // The store writes are checked by the QR unit's own tests
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic          qr_wr_valid;
+    lsd_store_wr_t qr_wr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    lsd_qr u_qr (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .flush        (flush),
+        .qr_in_valid  (qr_in_valid),
+        .qr_in_ready  (qr_in_ready),
+        .qr_in        (qr_in),
+        .qr_wr_valid  (qr_wr_valid),
+        .qr_wr        (qr_wr),
+        .qr_done_valid(qr_done_valid),
+        .qr_done_bank (qr_done_bank)
+    );
+  end else begin : g_standin
+    tb_qr_standin #(
+        .DONE_DELAY(DONE_DELAY)
+    ) u_qr (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .flush        (flush),
+        .hold         (qr_hold),
+        .qr_in_valid  (qr_in_valid),
+        .qr_in_ready  (qr_in_ready),
+        .qr_in        (qr_in),
+        .qr_done_valid(qr_done_valid),
+        .qr_done_bank (qr_done_bank)
+    );
+  end
+
+  // Items taken by the QR side, and markers not yet returned
+  typedef struct {
+    lsd_qr_in_t  item;
+    int unsigned cycle;
+  } received_t;
+
+  received_t received[$];
+  int unsigned markers_out = 0;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      #(SETTLE);
+      if (!rst_n || flush) begin
+        markers_out = 0;
+      end else begin
+        if (qr_in_valid && qr_in_ready) begin
+          received.push_back('{item: qr_in, cycle: cycle});
+          if (qr_in.marker) markers_out++;
+        end
+        if (qr_done_valid) markers_out--;
+      end
+    end
+  end
 
   // Checks
   int unsigned failures = 0;
@@ -214,6 +264,7 @@ module tb_lsd_chan
     logic                   last;
     int unsigned            gap;
     bit                     first;
+    bit                     completes;
     int unsigned            job;
   } beat_t;
 
@@ -283,17 +334,24 @@ module tb_lsd_chan
       ready_after = s_axis_chan_tready;
       check(ready_before == ready_perturbed && ready_perturbed == ready_after,
             "tready follows the beat contents");
+      if (REAL_QR && rst_n && !flush) check_ready(ready_after);
 
       if (presenting && ready_after) begin
         presenting   = 1'b0;
         stall_cycles = 0;
         if (flush) begin
           discarded++;
-        end else if (current_beat.first) begin
-          first_accept_edge[current_beat.job] = cycle + 1;
-          expected_clears[current_beat.job%2]++;
-          loading_pending = 1'b1;
-          loading_job = current_beat.job;
+        end else begin
+          if (current_beat.completes) predict_take(cycle, 1'b0, current_beat.job);
+          if (current_beat.last) predict_take(cycle, 1'b1, current_beat.job);
+          job_open = !current_beat.last;
+          if (current_beat.last) jobs_ended++;
+          if (current_beat.first) begin
+            first_accept_edge[current_beat.job] = cycle + 1;
+            expected_clears[current_beat.job%2]++;
+            loading_pending = 1'b1;
+            loading_job = current_beat.job;
+          end
         end
       end else if (presenting) begin
         stall_cycles++;
@@ -394,8 +452,99 @@ module tb_lsd_chan
     end
   end
 
+  // READY time of the interface document. An item (a complete matrix or the end-of-job marker)
+  // whose last beat is taken in cycle r goes to the QR unit in the first slot cycle from r + 2, and
+  // at least a slot after the item before it. The bank turns READY 90 cycles after its marker goes.
+  localparam int unsigned SLOT_CYCLES = 16;
+  localparam int unsigned TAKE_AFTER_BEAT = 2;
+  localparam int unsigned READY_AFTER_MARKER = 90;
+
+  int unsigned expected_take[$];
+  int unsigned expected_ready[int unsigned];
+  int unsigned last_take = 0;
+  bit last_take_known = 1'b0;
+  int unsigned closed_until = 0;
+  bit job_open = 1'b0;
+  int unsigned jobs_ended = 0;
+  int unsigned take_checks = 0;
+  int unsigned ready_checks = 0;
+
+  function automatic void predict_take(input int unsigned beat_cycle, input bit marker,
+                                       input int unsigned job);
+    int unsigned take;
+    if (!REAL_QR) return;
+    take = (beat_cycle + TAKE_AFTER_BEAT + SLOT_CYCLES - 1) / SLOT_CYCLES * SLOT_CYCLES;
+    if (last_take_known && take < last_take + SLOT_CYCLES) take = last_take + SLOT_CYCLES;
+
+    // tready stays low until a matrix moves on to the QR unit's input, or until the marker goes
+    closed_until = beat_cycle + 1;
+    if (last_take_known && last_take > closed_until) closed_until = last_take;
+    if (marker) closed_until = take;
+
+    last_take = take;
+    last_take_known = 1'b1;
+    expected_take.push_back(take);
+    if (marker) expected_ready[job] = take + READY_AFTER_MARKER;
+  endfunction
+
+  // Between jobs tready follows the FREE state of the next job's bank
+  task automatic check_ready(input logic ready);
+    logic expected;
+    if (last_take_known && cycle <= closed_until) expected = 1'b0;
+    else if (job_open) expected = 1'b1;
+    else expected = bank_state[jobs_ended%2] == BANK_FREE;
+    check(ready == expected, $sformatf(
+          "tready %0b in cycle %0d, expected %0b", ready, cycle, expected));
+  endtask
+
+  // Only the QR unit itself keeps the slot schedule
+  if (REAL_QR) begin : g_ready_check
+    initial begin
+      lsd_bank_state_e state_before[2];
+      state_before = '{BANK_FREE, BANK_FREE};
+      forever begin
+        @(negedge clk);
+        #(SETTLE);
+        if (!rst_n || flush) begin
+          expected_take.delete();
+          expected_ready.delete();
+          last_take_known = 1'b0;
+          job_open = 1'b0;
+          jobs_ended = 0;
+        end else begin
+          if (qr_in_valid && qr_in_ready) begin
+            check(expected_take.size() != 0 && expected_take[0] == cycle, $sformatf(
+                  "QR unit took an item in cycle %0d, expected %0d",
+                  cycle,
+                  (expected_take.size() != 0) ? expected_take[0] : 0
+                  ));
+            if (expected_take.size() != 0) void'(expected_take.pop_front());
+            take_checks++;
+          end
+          for (int bank = 0; bank < 2; bank++) begin
+            if (bank_state[bank] == BANK_READY && state_before[bank] == BANK_LOADING) begin
+              int unsigned job;
+              job = bank_job[bank];
+              check(expected_ready.exists(job) && expected_ready[job] == cycle, $sformatf(
+                    "bank of job %0d READY in cycle %0d, expected %0d",
+                    job,
+                    cycle,
+                    expected_ready.exists(
+                        job
+                    ) ? expected_ready[job] : 0
+                    ));
+              expected_ready.delete(job);
+              ready_checks++;
+            end
+          end
+        end
+        state_before = '{bank_state[0], bank_state[1]};
+      end
+    end
+  end
+
   // Framing model of the interface document, applied to a job's beats
-  function automatic void model_job(input beat_t beats[$], input lsd_cfg_t cfg,
+  function automatic void model_job(ref beat_t beats[$], input lsd_cfg_t cfg,
                                     input int unsigned job);
     lsd_qr_in_t item;
     int unsigned held = 0;
@@ -430,6 +579,7 @@ module tb_lsd_chan
           end
         end
         expected_items.push_back(item);
+        beats[index].completes = 1'b1;
         held = 0;
       end
       if (beats[index].last) begin
@@ -457,12 +607,13 @@ module tb_lsd_chan
     foreach (groups[group]) begin
       for (int unsigned row = 0; row < groups[group].rows; row++) begin
         beat_t beat;
-        beat.data  = {$urandom, $urandom, $urandom, $urandom};
-        beat.user  = {4'(cfg_index), groups[group].subcarrier};
+        beat.data = {$urandom, $urandom, $urandom, $urandom};
+        beat.user = {4'(cfg_index), groups[group].subcarrier};
         beat.first = beats.size() == 0;
-        beat.last  = (group == groups.size() - 1) && (row == groups[group].rows - 1);
-        beat.gap   = $urandom_range(0, max_gap);
-        beat.job   = job;
+        beat.completes = 1'b0;
+        beat.last = (group == groups.size() - 1) && (row == groups[group].rows - 1);
+        beat.gap = $urandom_range(0, max_gap);
+        beat.job = job;
         // Only the first beat's index counts
         if (!beat.first) beat.user[SUB_W+:CFG_IDX_W] = 4'($urandom);
         beats.push_back(beat);
@@ -530,7 +681,7 @@ module tb_lsd_chan
       @(negedge clk);
       #(SETTLE);
       if (source_queue.size() == 0 && !presenting && vec_queue.size() == 0 && !vec_busy &&
-          release_queue.size() == 0 && u_qr.pending.size() == 0 && bank_state[0] == BANK_FREE &&
+          release_queue.size() == 0 && markers_out == 0 && bank_state[0] == BANK_FREE &&
           bank_state[1] == BANK_FREE && !qr_in_valid)
         break;
       waited++;
@@ -539,15 +690,17 @@ module tb_lsd_chan
   endtask
 
   task automatic compare_items();
-    check(
-        u_qr.received.size() == expected_items.size(), $sformatf(
-        "QR stand-in received %0d items, expected %0d", u_qr.received.size(), expected_items.size()
-        ));
+    check(expected_take.size() == 0 && expected_ready.size() == 0, $sformatf(
+          "%0d takes and %0d READY times predicted but not seen",
+          expected_take.size(),
+          expected_ready.size()
+          ));
+    check(received.size() == expected_items.size(), $sformatf(
+          "QR side received %0d items, expected %0d", received.size(), expected_items.size()));
     foreach (expected_items[index]) begin
-      if (index >= u_qr.received.size()) break;
-      check(u_qr.received[index].item == expected_items[index], $sformatf(
-            "item %0d is %h, expected %h", index, u_qr.received[index].item, expected_items[index]
-            ));
+      if (index >= received.size()) break;
+      check(received[index].item == expected_items[index], $sformatf(
+            "item %0d is %h, expected %h", index, received[index].item, expected_items[index]));
     end
   endtask
 
@@ -587,10 +740,10 @@ module tb_lsd_chan
     wait_idle();
     compare_items();
     for (int unsigned index = first + 1; index < first + 8; index++) begin
-      check(u_qr.received[index].cycle - u_qr.received[index-1].cycle == QR_STEP_CYCLES, $sformatf(
+      check(received[index].cycle - received[index-1].cycle == QR_STEP_CYCLES, $sformatf(
             "matrix %0d taken %0d cycles after the previous one",
             index,
-            u_qr.received[index].cycle - u_qr.received[index-1].cycle
+            received[index].cycle - received[index-1].cycle
             ));
     end
   endtask
@@ -770,7 +923,7 @@ module tb_lsd_chan
     write_cfg(3, random_cfg(2));
     groups = {};
     for (int matrix = 0; matrix < 6; matrix++) groups.push_back(group(70 + matrix, 2));
-    received_before = u_qr.received.size();
+    received_before = received.size();
     queue_job(3, groups, 0, 0, 0);
     waited = 0;
     while (stall_cycles < 5) begin
@@ -793,7 +946,7 @@ module tb_lsd_chan
       check(bank_state[0] == BANK_FREE && bank_state[1] == BANK_FREE && bank_job == '0,
             "banks FREE in the flush");
     end
-    check(u_qr.received.size() == received_before, "no item, no marker in the flush");
+    check(received.size() == received_before, "no item, no marker in the flush");
     flush_end();
 
     // The next job is job 0 on bank 0 and starts clean
@@ -818,13 +971,13 @@ module tb_lsd_chan
       if (waited > 200) $fatal(1, "job did not reach its pause");
     end
     repeat (20) @(negedge clk);
-    check(u_qr.received.size() == received_before + 1, "first matrix taken before the flush");
+    check(received.size() == received_before + 1, "first matrix taken before the flush");
     flush_now();
     source_queue.delete();
     expected_items = expected_items[0:received_before];
     expected_chan_jobs--;
     repeat (10) @(negedge clk);
-    check(u_qr.received.size() == received_before + 1, "no marker in the flush");
+    check(received.size() == received_before + 1, "no marker in the flush");
     flush_end();
 
     // A two-row matrix must not pick up the held rows
@@ -882,7 +1035,17 @@ module tb_lsd_chan
           expected_clears[1]
           ));
 
-    $display("%0d checks, %0d failures, %0d items", checks, failures, u_qr.received.size());
+    if (REAL_QR) begin
+      check(take_checks == received.size() && ready_checks == expected_chan_jobs, $sformatf(
+            "%0d takes and %0d READY times compared for %0d items and %0d jobs",
+            take_checks,
+            ready_checks,
+            received.size(),
+            expected_chan_jobs
+            ));
+      $display("%0d QR takes and %0d READY times matched the formula", take_checks, ready_checks);
+    end
+    $display("%0d checks, %0d failures, %0d items", checks, failures, received.size());
     if (failures != 0 || checks == 0) $fatal(1, "channel interface test failed");
     $display("PASS");
     $finish;

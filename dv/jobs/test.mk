@@ -6,11 +6,13 @@ JOBS_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial un
 JOBS_RUN := +verilator+rand+reset+2
 JOBS_REGS_TB := dv/jobs/lsd_apb_bfm.sv dv/jobs/tb_lsd_regs.sv
 JOBS_CHAN_TB := dv/jobs/lsd_apb_bfm.sv dv/jobs/tb_qr_standin.sv dv/jobs/tb_lsd_chan.sv
+JOBS_QR_RTL := $(filter-out rtl/lsd_pkg.sv,$(shell cat rtl/lsd_qr.f))
 JOBS_SUBMAKE := $(MAKE) --no-print-directory
 
-TESTS += jobs_lint jobs_header jobs_regs jobs_regs_small jobs_chan
+TESTS += jobs_lint jobs_header jobs_regs jobs_regs_small jobs_chan jobs_chan_qr
 
-.PHONY: test-jobs_lint test-jobs_header test-jobs_regs test-jobs_regs_small test-jobs_chan
+.PHONY: test-jobs_lint test-jobs_header test-jobs_regs test-jobs_regs_small test-jobs_chan \
+  test-jobs_chan_qr
 
 # Register testbench for one (NUM_CORES, STORE_DEPTH)
 define jobs_regs_build
@@ -28,6 +30,14 @@ $(JOBS_BUILD)/chan/tb: rtl/lsd_jobs.f $(JOBS_RTL) $(JOBS_CHAN_TB) dv/jobs/lint_w
 	@mkdir -p $(JOBS_BUILD)
 	$(VERILATOR) $(JOBS_VFLAGS) -Mdir $(JOBS_BUILD)/chan -o tb dv/jobs/lint_waivers.vlt \
 	  -f rtl/lsd_jobs.f $(JOBS_CHAN_TB) --top-module tb_lsd_chan
+
+# The same testbench with the QR unit in place of the stand-in
+$(JOBS_BUILD)/chan_qr/tb: rtl/lsd_jobs.f rtl/lsd_qr.f $(JOBS_RTL) $(JOBS_QR_RTL) $(JOBS_CHAN_TB) \
+    dv/jobs/lint_waivers.vlt dv/qr/lint.vlt
+	@mkdir -p $(JOBS_BUILD)
+	$(VERILATOR) $(JOBS_VFLAGS) -Mdir $(JOBS_BUILD)/chan_qr -o tb dv/jobs/lint_waivers.vlt \
+	  dv/qr/lint.vlt -f rtl/lsd_jobs.f $(JOBS_QR_RTL) $(JOBS_CHAN_TB) --top-module tb_lsd_chan \
+	  -GREAL_QR=1
 
 # Builds run inside the test, so a failed build records a failed test
 test-jobs_lint:
@@ -62,3 +72,8 @@ test-jobs_regs_small:
 test-jobs_chan:
 	@dv/scripts/run_test.sh jobs_chan bash -c '\
 	  $(JOBS_SUBMAKE) $(JOBS_BUILD)/chan/tb && $(JOBS_BUILD)/chan/tb $(JOBS_RUN) +verilator+seed+3'
+
+# Every job's READY cycle against the rule of the interface document
+test-jobs_chan_qr:
+	@dv/scripts/run_test.sh jobs_chan_qr bash -c '\
+	  $(JOBS_SUBMAKE) $(JOBS_BUILD)/chan_qr/tb && $(JOBS_BUILD)/chan_qr/tb $(JOBS_RUN) +verilator+seed+4'
