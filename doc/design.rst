@@ -144,7 +144,8 @@ R' is upper triangular with a real, non-negative diagonal. The 16 stored values 
 The unit is a pipeline of four column-step stages, one per ``k``, each with 16 cycles for one
 matrix and its own multipliers, ahead of which a start stage forms ``sigma`` and the norms. The
 stages share one pipelined ``rsqrt``. A matrix enters every 16 cycles, so up to five are in flight.
-Its latency from the last row beat to the store write is at most 112 cycles. It is not part of any
+A matrix taken in cycle ``g`` is written to the store in cycle ``g + 104``. The interface document
+gives ``g`` from the row beats (Jobs and banks, Channel timing). This latency is not part of any
 declared figure, because the channel path does not share the vector path's schedule.
 
 The unit's error is bounded against a floating-point QR (``numpy.linalg.qr``) of the same

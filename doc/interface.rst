@@ -96,15 +96,53 @@ A bank is FREE, LOADING, READY or ACTIVE, and records the number of the job that
   ``n``. The first accepted vector moves it to ACTIVE. The bank turns FREE once the store read of
   the job's last vector has been captured, a few cycles after that beat is accepted.
 
-A bank freed in cycle ``t`` can start a channel job from cycle ``t + 1``. Because a vector carries
-its channel onward from the store read, job ``n + 2`` can load while job ``n`` still drains from
-the cores.
+Because a vector carries its channel onward from the store read, job ``n + 2`` can load while job
+``n`` still drains from the cores.
 
 An upstream that holds back the vectors of job ``n`` until the channels of job ``n + 2`` have been
 accepted deadlocks. The channel input of job ``n + 2`` waits for the bank that job ``n`` frees.
 
-The channel input accepts a matrix at most every 16 cycles (the QR unit's rate), so ``tready``
-drops between matrices. A bank's READY comes at most 112 cycles after the job's last row.
+Channel timing
+~~~~~~~~~~~~~~
+
+The QR unit takes items, complete matrices and end-of-job markers, in order and only in slot
+cycles. A slot cycle is one whose number is a multiple of 16, with cycles numbered from 0, the
+first cycle after the reset is released. A flush does not move the slots. The last beat of a
+matrix is the beat that completes it, and the last beat of a marker is the job's ``tlast`` beat. A
+``tlast`` beat that completes a matrix is therefore the last beat of two items, the matrix first.
+A matrix dropped for a framing error is no item.
+
+An item whose last beat is accepted in cycle ``r`` is taken by the QR unit in cycle
+
+    ``g = max(slot(r + 2), g_prev + 16)``
+
+where ``slot(x)`` is the first slot cycle at or after ``x`` and ``g_prev`` is the cycle in which
+the previous item since reset or flush was taken. Everything after that follows at fixed offsets.
+With ``g_m`` the cycle in which the job's marker is taken:
+
+=====================  ==========================================================================
+cycle                  event
+=====================  ==========================================================================
+``g + 104``            matrix written to its store entry
+``g_m + 1``            ``s_axis_chan_tready`` high for the next job's first beat, if its bank is
+                       FREE
+``g_m + 90``           bank READY, and the job's first vector can be accepted from this cycle on
+=====================  ==========================================================================
+
+Within a job, ``s_axis_chan_tready`` is low from cycle ``r + 1`` to cycle ``max(r + 1, g_prev)``
+after the last beat of each matrix, and high otherwise. After the ``tlast`` beat it stays low
+until the marker has been taken.
+
+For example, take a job whose last row completes its last matrix in cycle 1000 while the QR unit
+is idle. The matrix is taken in cycle 1008 and written in 1112, the marker is taken in 1024 and
+the bank is READY from cycle 1114. While the QR unit keeps up with the rows, the bank turns READY
+108 to 123 cycles after a job's last row, or 92 to 107 cycles after a ``tlast`` that cuts a matrix
+short. Rows that arrive faster than one matrix per 16 cycles delay it further.
+
+A bank turns FREE two cycles after advance cycle ``a + 3``, where ``a`` is the advance cycle in
+which the job's last vector was accepted. With advance high throughout, that is cycle ``a + 5``.
+The first beat of job ``n + 2`` can be accepted from the cycle the bank is FREE, and also no
+earlier than ``g_m + 1`` of job ``n + 1``.
 
 Schedule
 --------

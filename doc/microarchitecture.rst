@@ -85,8 +85,9 @@ lsd_qr and lsd_rsqrt
 
 Input ``lsd_qr_in_t`` on ``qr_in_valid`` and ``qr_in_ready``, one matrix every 16 cycles, markers
 in order. Output ``qr_wr_valid`` with ``lsd_store_wr_t``, and ``qr_done_valid`` with
-``qr_done_bank`` when a marker leaves after every earlier write. ``flush`` empties it. The latency
-from input to write is at most 112 cycles.
+``qr_done_bank`` when a marker leaves after every earlier write. ``flush`` empties it. An item is
+taken only when the free-running frame counter is zero. The write leaves 104 cycles after its
+matrix is taken and ``qr_done_valid`` 89 cycles after its marker is taken.
 
 lsd_chan_store and lsd_ram_sp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
