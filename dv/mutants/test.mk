@@ -2,6 +2,8 @@
 MUTANT_UNITS := jobs qr vecpath core merge backend
 MUTANT_RUN := $(PYTHON) dv/mutants/run.py
 
+include dv/mutants/equiv/equiv.mk
+
 .PHONY: mutants $(addprefix mutants-,$(MUTANT_UNITS))
 
 mutants:
