@@ -12,7 +12,8 @@ import tempfile
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver",
+           "proof"]
 
 # Unit files and the test that must catch a fault in each
 UNITS = {
@@ -677,6 +678,8 @@ def main():
             "# A row leaves only when it does not build or its line is gone, and later draws "
             "add rows.",
             "# At most two rows may carry a waiver, and each gives its reason.",
+            "# A row with a proof target is counted by that equivalence proof, which must pass, "
+            "not by a test.",
         ]
 
     taken = {(row["file"], int(row["line"])) for row in rows}
@@ -688,7 +691,8 @@ def main():
     for offset, pick in enumerate(picked):
         rows.append({"id": "m%02d" % (next_id + offset), "unit": pick["unit"], "file": pick["file"],
                      "line": str(pick["line"]), "class": pick["class"], "operator": pick["operator"],
-                     "old": pick["text"], "new": pick["new"], "test": pick["test"], "waiver": ""})
+                     "old": pick["text"], "new": pick["new"], "test": pick["test"], "waiver": "",
+                     "proof": ""})
 
     with open(TABLE, "w") as handle:
         for line in header:

@@ -175,6 +175,22 @@ def mutant(row, args):
     return verdict, time.time() - start
 
 
+def proof(row, args):
+    """Runs the equivalence proof that the row names, in the working tree. The proof copies the
+    mutant into build/ itself and never edits rtl/."""
+    start = time.time()
+    target = os.path.join(WORK, row["id"])
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    os.makedirs(target)
+    log = os.path.join(target, "mutant.log")
+    make = ["make", "--no-print-directory", "PYTHON=" + sys.executable, row["proof"].strip()]
+    status = run(make, ROOT, log, args.build_timeout)
+    if status is None:
+        return "time-out", time.time() - start
+    return ("proved" if status == 0 else "unproved"), time.time() - start
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", action="append", choices=list(UNITS),
@@ -207,17 +223,23 @@ def main():
 
     print("tree: %s" % (args.revision or "working tree"))
 
+    # A row with a proof is counted by its proof, the others by their catching test
+    proved_rows = [row for row in selected if row["proof"].strip()]
+    simulated_rows = [row for row in selected if not row["proof"].strip()]
+
     # Every catching test must pass on an unchanged copy first
-    tests = sorted({row["test"] for row in selected})
+    tests = sorted({row["test"] for row in simulated_rows})
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         references = dict(zip(tests, pool.map(lambda test: reference(test, args), tests)))
     for test in tests:
         print("reference %-18s %-9s %5.0f s" % (test, references[test][0], references[test][1]))
 
-    runnable = [row for row in selected if references[row["test"]][0] == "pass"]
+    runnable = [row for row in simulated_rows if references[row["test"]][0] == "pass"]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         outcomes = dict(zip([row["id"] for row in runnable],
                             pool.map(lambda row: mutant(row, args), runnable)))
+    for row in proved_rows:
+        outcomes[row["id"]] = proof(row, args)
 
     failed = 0
     lines = []
@@ -228,7 +250,7 @@ def main():
         result, seconds = outcomes.get(row["id"], ("no-reference", 0.0))
         if result == "survived" and row["waiver"].strip():
             result = "waived"
-        if result not in ("killed", "waived"):
+        if result not in ("killed", "waived", "proved"):
             failed += 1
         print("%-4s %-8s %-9s %-20s %-17s %-10s %5.0f s" % (
             row["id"], row["unit"], row["class"], row["operator"], row["test"], result, seconds))
@@ -244,8 +266,12 @@ def main():
         handle.write("id\tunit\ttest\tresult\tseconds\n")
         handle.write("\n".join(lines) + "\n")
 
-    killed = sum(1 for line in lines if line.split("\t")[3] in ("killed", "waived"))
-    print("%d of %d rows killed or waived, %d not" % (killed, len(lines), failed))
+    for row in proved_rows:
+        print("proof %s: make %s" % (row["id"], row["proof"].strip()))
+
+    counted = sum(1 for line in lines if line.split("\t")[3] in ("killed", "waived", "proved"))
+    print("%d of %d rows killed, waived or proved equivalent, %d not" % (counted, len(lines),
+                                                                         failed))
     sys.exit(1 if failed else 0)
 
 

@@ -12,8 +12,9 @@ mutants:
 $(addprefix mutants-,$(MUTANT_UNITS)): mutants-%:
 	$(MUTANT_RUN) --unit $*
 
-# Units whose rows are all killed run in the regression, one entry per unit
-MUTANT_TESTS := jobs vecpath core merge backend
+# Every unit runs in the regression, one entry per unit. A row with a proof counts only when its
+# proof passes.
+MUTANT_TESTS := $(MUTANT_UNITS)
 
 TESTS += $(addprefix mutants_,$(MUTANT_TESTS))
 
