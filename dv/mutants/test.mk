@@ -18,6 +18,13 @@ MUTANT_TESTS := $(MUTANT_UNITS)
 
 TESTS += $(addprefix mutants_,$(MUTANT_TESTS))
 
+# The regression's mutant entries alone, in parallel under make -j
+.PHONY: mutants-regression
+mutants-regression:
+	@rm -rf $(addprefix $(BUILD)/results/mutants_,$(MUTANT_TESTS))
+	@$(MAKE) --no-print-directory -k $(addprefix test-mutants_,$(MUTANT_TESTS)); \
+	  $(PYTHON) dv/scripts/summary.py $(BUILD)/results $(addprefix mutants_,$(MUTANT_TESTS))
+
 .PHONY: $(addprefix test-mutants_,$(MUTANT_TESTS))
 
 $(addprefix test-mutants_,$(MUTANT_TESTS)): test-mutants_%:

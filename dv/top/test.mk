@@ -8,12 +8,14 @@ TOP_SIM := $(TOP_DIR)/obj/Vlsd_tb
 TOP_TIMEOUT ?= 200000
 TOP_SEED ?= 1
 TOP_ARGS ?=
+# The model's C++ compile is the longest step of the tests, so a full machine can give it more jobs
+TOP_BUILD_JOBS ?= 2
 
 TOP_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-  --top-module lsd_tb --Mdir $(TOP_DIR)/obj -o Vlsd_tb --build-jobs 2 \
+  --top-module lsd_tb --Mdir $(TOP_DIR)/obj -o Vlsd_tb --build-jobs $(TOP_BUILD_JOBS) \
   +define+LSD_NUM_CORES=$(TOP_NUM_CORES) +define+LSD_STORE_DEPTH=$(TOP_STORE_DEPTH)
 
-.PHONY: top-build top-sim
+.PHONY: top-build top-model top-cases top-sim
 
 # The simulator skips regeneration when no source changed, so the build always runs. Tests may
 # run in parallel, so the build and the case generation hold a lock.
@@ -22,6 +24,34 @@ top-build:
 	@mkdir -p $(TOP_DIR)
 	flock $(TOP_DIR)/.lock $(VERILATOR) $(TOP_VFLAGS) rtl/lsd_lint.vlt \
 	  -f $(RTL_F) -f rtl/lsd_checkers.f -f dv/tb/lsd_tb.f
+
+# Built before the tests start, so no test holds a job slot while it waits on the lock. A failed
+# build is ignored here, because every test builds again and records the failure. It goes ahead
+# of the other shared models because it takes longest.
+TEST_MODELS := top-model top-cases $(TEST_MODELS)
+
+top-model:
+	@mkdir -p $(TOP_DIR)
+	-@$(MAKE) --no-print-directory top-build >$(TOP_DIR)/model.log 2>&1
+
+# The reduced builds of the one- and two-core tests start beside it
+TEST_MODELS += top-model-1-64 top-model-2-64
+.PHONY: top-model-1-64 top-model-2-64
+
+top-model-1-64:
+	-@$(MAKE) --no-print-directory top-model TOP_NUM_CORES=1 TOP_STORE_DEPTH=64
+
+top-model-2-64:
+	-@$(MAKE) --no-print-directory top-model TOP_NUM_CORES=2 TOP_STORE_DEPTH=64
+
+# Every case is generated in parallel while the model builds, because the tests would otherwise
+# queue on the case lock one after the other
+TOP_CASES := $(patsubst dv/tests/cases/%.json,$(BUILD)/cases/%/meta.json, \
+  $(wildcard dv/tests/cases/*.json))
+
+top-cases:
+	@mkdir -p $(BUILD)/cases
+	-@$(MAKE) --no-print-directory -k $(TOP_CASES) >$(BUILD)/cases/generate.log 2>&1
 
 $(BUILD)/cases/%/meta.json: dv/tests/cases/%.json dv/model/gen_case.py dv/model/lsd_model.py
 	rm -rf $(@D).tmp
