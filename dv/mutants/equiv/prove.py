@@ -8,6 +8,7 @@ from reset, with the configured depth, for every step instance K.
 """
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -20,7 +21,7 @@ sys.path.insert(0, os.path.join(HERE, ".."))
 from draw import ROOT, read_table  # noqa: E402
 
 STEP_FILE = "rtl/lsd_qr_step.sv"
-PACKAGES = ["rtl/lsd_pkg.sv", "rtl/lsd_qr_pkg.sv"]
+PACKAGES = ["rtl/lsd_pkg.sv", "rtl/lsd_qr_pkg.sv", "rtl/lsd_qr_mul.sv"]
 ENV = "dv/mutants/equiv/lsd_qr_step_env.sv"
 STEPS = range(4)
 
@@ -145,11 +146,12 @@ def prove_step(work, k, depth, unmatched, gate_step, gate_env, timeout):
         return "time-out"
     with open(os.path.join(folder, "sby.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
+    log = os.path.join(folder, "sby.log")
     if result.returncode == 0 and "DONE (PASS" in result.stdout:
         return "equivalent"
     if "DONE (FAIL" in result.stdout:
-        return "not equivalent, see %s" % os.path.relpath(os.path.join(folder, "sby.log"), ROOT)
-    return "not proved, see %s" % os.path.relpath(os.path.join(folder, "sby.log"), ROOT)
+        return "not equivalent, see %s" % log
+    return "not proved, see %s" % log
 
 
 def main():
@@ -160,6 +162,9 @@ def main():
     parser.add_argument("--config", help="proof configuration instead of <row>.cfg")
     parser.add_argument("--steps", type=int, nargs="+", choices=list(STEPS),
                         help="prove only these step instances")
+    parser.add_argument("--jobs", type=int, default=2, choices=[1, 2],
+                        help="step instances proved at once")
+    parser.add_argument("--work", help="work folder instead of build/mutants/equiv/<row>")
     args = parser.parse_args()
 
     rows = [row for row in read_table() if row["id"] == args.row]
@@ -167,7 +172,7 @@ def main():
         sys.exit("error: row %s is not a row of %s" % (args.row, STEP_FILE))
     depth, unmatched = read_config(args.row, args.config)
 
-    work = os.path.join(ROOT, "build", "mutants", "equiv", args.row)
+    work = args.work or os.path.join(ROOT, "build", "mutants", "equiv", args.row)
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
@@ -182,14 +187,16 @@ def main():
     rename(os.path.join(ROOT, ENV), gate_env, [("lsd_qr_step_env", "lsd_qr_step_env_mutant"),
                                                 ("lsd_qr_step", "lsd_qr_step_mutant")])
 
-    failed = 0
-    for k in args.steps or STEPS:
+    def run(k):
         start = time.time()
         outcome = prove_step(work, k, depth, unmatched, gate_step, gate_env, args.timeout)
-        if outcome != "equivalent":
-            failed += 1
         print("%s step K=%d: %s, induction depth %d, %.0f s" % (args.row, k, outcome, depth,
                                                               time.time() - start), flush=True)
+        return outcome
+
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        outcomes = list(pool.map(run, args.steps or STEPS))
+    failed = sum(1 for outcome in outcomes if outcome != "equivalent")
     print("%s: %s" % (args.row, "proved equivalent" if not failed else "not proved"))
     sys.exit(1 if failed else 0)
 
