@@ -2,6 +2,8 @@
 MUTANT_UNITS := jobs qr vecpath core merge backend
 MUTANT_RUN := $(PYTHON) dv/mutants/run.py
 
+include dv/mutants/equiv/equiv.mk
+
 .PHONY: mutants $(addprefix mutants-,$(MUTANT_UNITS))
 
 mutants:
@@ -10,9 +12,9 @@ mutants:
 $(addprefix mutants-,$(MUTANT_UNITS)): mutants-%:
 	$(MUTANT_RUN) --unit $*
 
-# Units whose rows are all killed run in the regression, one entry per unit. The QR unit joins
-# when its survivors are settled.
-MUTANT_TESTS := jobs vecpath core merge backend
+# Every unit runs in the regression, one entry per unit. A row with a proof counts only when its
+# proof passes.
+MUTANT_TESTS := $(MUTANT_UNITS)
 
 TESTS += $(addprefix mutants_,$(MUTANT_TESTS))
 
