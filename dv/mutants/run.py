@@ -201,6 +201,8 @@ def main():
     parser.add_argument("--run-timeout", type=int, default=900)
     parser.add_argument("--keep", action="store_true", help="keep the simulator objects")
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
+    parser.add_argument("--no-proofs", action="store_true",
+                        help="list the rows that a proof counts instead of running their proofs")
     args = parser.parse_args()
     if not 1 <= args.jobs <= MAX_JOBS:
         sys.exit("error: --jobs must be 1 to %d" % MAX_JOBS)
@@ -238,8 +240,14 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         outcomes = dict(zip([row["id"] for row in runnable],
                             pool.map(lambda row: mutant(row, args), runnable)))
-    for row in proved_rows:
-        outcomes[row["id"]] = proof(row, args)
+    # The proofs take about an hour each on this machine, so the regression leaves them to their
+    # own targets. Such a row is listed as not run and counts neither way.
+    if args.no_proofs:
+        for row in proved_rows:
+            outcomes[row["id"]] = ("not-run", 0.0)
+    else:
+        for row in proved_rows:
+            outcomes[row["id"]] = proof(row, args)
 
     failed = 0
     lines = []
@@ -250,7 +258,7 @@ def main():
         result, seconds = outcomes.get(row["id"], ("no-reference", 0.0))
         if result == "survived" and row["waiver"].strip():
             result = "waived"
-        if result not in ("killed", "waived", "proved"):
+        if result not in ("killed", "waived", "proved", "not-run"):
             failed += 1
         print("%-4s %-8s %-9s %-20s %-17s %-10s %5.0f s" % (
             row["id"], row["unit"], row["class"], row["operator"], row["test"], result, seconds))
@@ -269,9 +277,13 @@ def main():
     for row in proved_rows:
         print("proof %s: make %s" % (row["id"], row["proof"].strip()))
 
-    counted = sum(1 for line in lines if line.split("\t")[3] in ("killed", "waived", "proved"))
+    results = [line.split("\t")[3] for line in lines]
+    counted = sum(1 for result in results if result in ("killed", "waived", "proved"))
+    not_run = results.count("not-run")
     print("%d of %d rows killed, waived or proved equivalent, %d not" % (counted, len(lines),
                                                                          failed))
+    if not_run:
+        print("%d proof rows not run here, see the proof lines above" % not_run)
     sys.exit(1 if failed else 0)
 
 

@@ -13,7 +13,8 @@ $(addprefix mutants-,$(MUTANT_UNITS)): mutants-%:
 	$(MUTANT_RUN) --unit $*
 
 # Every unit runs in the regression, one entry per unit. A row with a proof counts only when its
-# proof passes.
+# proof passes, and the regression entries leave those rows to make mutants and their equiv-
+# targets, because each proof takes about an hour on this machine.
 MUTANT_TESTS := $(MUTANT_UNITS)
 
 TESTS += $(addprefix mutants_,$(MUTANT_TESTS))
@@ -28,4 +29,4 @@ mutants-regression:
 .PHONY: $(addprefix test-mutants_,$(MUTANT_TESTS))
 
 $(addprefix test-mutants_,$(MUTANT_TESTS)): test-mutants_%:
-	@dv/scripts/run_test.sh mutants_$* $(MUTANT_RUN) --unit $*
+	@dv/scripts/run_test.sh mutants_$* $(MUTANT_RUN) --unit $* --no-proofs
