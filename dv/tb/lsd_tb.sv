@@ -127,10 +127,15 @@ module lsd_tb;
   logic m_axis_llr_tlast;
   logic irq;
 
-  lsd_top #(
+  // A netlist has its parameters built in
+  lsd_top
+`ifndef LSD_NETLIST
+  #(
       .NUM_CORES  (NumCores),
       .STORE_DEPTH(StoreDepth)
-  ) dut (
+  )
+`endif
+  dut (
       .clk(clk),
       .rst_n(rst_n),
       .paddr(paddr),
