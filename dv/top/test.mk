@@ -37,55 +37,36 @@ top-sim:
 	  +case=$(BUILD)/cases/$(TOP_CASE) +seed=$(TOP_SEED) +timeout=$(TOP_TIMEOUT) \
 	  +test=$(or $(TOP_TEST),$(TOP_CASE)) $(TOP_ARGS)
 
-# Tests
-TESTS += top_2x2_16qam
-.PHONY: test-top_2x2_16qam
-test-top_2x2_16qam:
-	@dv/scripts/run_test.sh top_2x2_16qam $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_2x2_16qam TOP_SEED=1 TOP_ARGS=+tready=high
-
-TESTS += top_2x2_16qam_random_tready
-.PHONY: test-top_2x2_16qam_random_tready
-test-top_2x2_16qam_random_tready:
-	@dv/scripts/run_test.sh top_2x2_16qam_random_tready $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_2x2_16qam TOP_SEED=7 TOP_ARGS=+tready=random
-
-TESTS += top_2x2_16qam_two_jobs
-.PHONY: test-top_2x2_16qam_two_jobs
-test-top_2x2_16qam_two_jobs:
-	@dv/scripts/run_test.sh top_2x2_16qam_two_jobs $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_2x2_16qam_two_jobs TOP_SEED=1 TOP_ARGS=+tready=high
-
-TESTS += top_small_mixed
-.PHONY: test-top_small_mixed
-test-top_small_mixed:
-	@dv/scripts/run_test.sh top_small_mixed $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_small_mixed TOP_SEED=1 TOP_ARGS=+tready=high
-
-# Same case with random gaps on both inputs, latency still checked to the cycle
-TESTS += top_small_mixed_gaps
-.PHONY: test-top_small_mixed_gaps
-test-top_small_mixed_gaps:
-	@dv/scripts/run_test.sh top_small_mixed_gaps $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_small_mixed TOP_SEED=3 TOP_ARGS="+tready=high +gaps=25"
-
-# One top-level test per case, tready high
+# One top-level test: $(call top_test,name,case,seed,plusargs). The case, seed and plusargs of
+# every test are kept in variables, so that the same list can be run in another simulator.
 define top_test
 TESTS += $(1)
+TOP_TESTS += $(1)
+TOP_CASE.$(1) := $(2)
+TOP_SEED.$(1) := $(3)
+TOP_ARGS.$(1) := $(4)
 .PHONY: test-$(1)
 test-$(1):
 	@dv/scripts/run_test.sh $(1) $$(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=$(1) TOP_TEST=$(1) TOP_SEED=1 TOP_ARGS="+tready=high $(2)"
+	  TOP_CASE=$(2) TOP_TEST=$(1) TOP_SEED=$(3) TOP_ARGS="$(4)"
 endef
 
-$(eval $(call top_test,top_configs))
-$(eval $(call top_test,top_cfg_change))
-$(eval $(call top_test,top_one_vector_jobs))
-$(eval $(call top_test,top_small_large))
+TOP_TESTS :=
+
+$(eval $(call top_test,top_2x2_16qam,top_2x2_16qam,1,+tready=high))
+$(eval $(call top_test,top_2x2_16qam_random_tready,top_2x2_16qam,7,+tready=random))
+$(eval $(call top_test,top_2x2_16qam_two_jobs,top_2x2_16qam_two_jobs,1,+tready=high))
+$(eval $(call top_test,top_small_mixed,top_small_mixed,1,+tready=high))
+# Same case with random gaps on both inputs, latency still checked to the cycle
+$(eval $(call top_test,top_small_mixed_gaps,top_small_mixed,3,+tready=high +gaps=25))
+$(eval $(call top_test,top_configs,top_configs,1,+tready=high))
+$(eval $(call top_test,top_cfg_change,top_cfg_change,1,+tready=high))
+$(eval $(call top_test,top_one_vector_jobs,top_one_vector_jobs,1,+tready=high))
+$(eval $(call top_test,top_small_large,top_small_large,1,+tready=high))
 # The requirement is one 4x4 256-QAM K = 10 vector every 9 cycles
-$(eval $(call top_test,top_throughput,+rate=9 +timeout=80000))
-$(eval $(call top_test,top_corners))
-$(eval $(call top_test,top_errors))
-$(eval $(call top_test,top_error_short))
-$(eval $(call top_test,top_flush))
-$(eval $(call top_test,top_reset))
+$(eval $(call top_test,top_throughput,top_throughput,1,+tready=high +rate=9 +timeout=80000))
+$(eval $(call top_test,top_corners,top_corners,1,+tready=high))
+$(eval $(call top_test,top_errors,top_errors,1,+tready=high))
+$(eval $(call top_test,top_error_short,top_error_short,1,+tready=high))
+$(eval $(call top_test,top_flush,top_flush,1,+tready=high))
+$(eval $(call top_test,top_reset,top_reset,1,+tready=high))
