@@ -13,6 +13,7 @@ array set opt {
     threads  2
     effort   medium
     paths    20
+    stages   {}
 }
 foreach word $argv {
     if {![regexp {^([a-z_]+)=(.*)$} $word -> key value] || ![info exists opt($key)]} {
@@ -60,7 +61,12 @@ read_rtl {*}$rtl_options $sources
 set_design_rules -same_polarity
 read_sdc $opt(sdc)
 
-synthesize -effort $opt(effort)
+# Inner stages guide the equivalence checker and leave the netlist as it is
+set synth_options [list -effort $opt(effort)]
+if {$opt(stages) ne ""} {
+    lappend synth_options -stages $opt(stages)
+}
+synthesize {*}$synth_options
 
 # Reports
 report_results > $opt(out)/results.txt

@@ -46,7 +46,8 @@ define synth_run
 	set -o pipefail; env time -f 'wall %e s, peak %M KiB' -o $(SYNTH_DIR)/$(1)/runtime.txt \
 	  $(GATESYN) tools/synth.tcl top=$(2) out=$(SYNTH_DIR)/$(1) filelist=$(RTL_F) sdc=$(SYNTH_SDC) \
 	  libs="$(SYNTH_LIBS)" lefs="$(SYNTH_LEFS)" rc=$(SYNTH_RC) dont_use="$(SYNTH_DONT_USE)" \
-	  params="$(3)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT) 2>&1 | tee $(SYNTH_DIR)/$(1)/synth.log
+	  params="$(3)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT) stages=$(SYNTH_DIR)/$(1)/stages \
+	  2>&1 | tee $(SYNTH_DIR)/$(1)/synth.log
 	@cat $(SYNTH_DIR)/$(1)/runtime.txt
 endef
 
