@@ -78,12 +78,7 @@ synth-units: synth-core synth-qr synth-backend synth-dispatch
 synth-summary:
 	$(PYTHON) tools/synth_summary.py $(sort $(wildcard $(SYNTH_DIR)/*/))
 
-# The top-level testbench in the second simulator, four-state, on one case
+# The top-level testbench in the second simulator, four-state, on one case in CI
 TESTS += top_2x2_16qam_second_sim
-.PHONY: test-top_2x2_16qam_second_sim
-test-top_2x2_16qam_second_sim:
-	@mkdir -p $(BUILD)/cases $(BUILD)/second_sim
-	@flock $(BUILD)/cases/.lock $(MAKE) --no-print-directory $(BUILD)/cases/top_2x2_16qam/meta.json
-	@dv/scripts/run_test.sh top_2x2_16qam_second_sim $(POPPY) sim -f $(RTL_F) -f rtl/lsd_checkers.f \
-	  -f dv/tb/lsd_tb.f --top lsd_tb --seed 1 +case=$(BUILD)/cases/top_2x2_16qam +tready=high \
-	  +seed=1 +timeout=200000
+
+include tools/second_sim.mk
