@@ -82,3 +82,4 @@ synth-summary:
 TESTS += top_2x2_16qam_second_sim
 
 include tools/second_sim.mk
+include tools/gatelevel.mk
