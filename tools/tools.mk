@@ -83,3 +83,4 @@ TESTS += top_2x2_16qam_second_sim
 
 include tools/second_sim.mk
 include tools/gatelevel.mk
+include tools/equiv.mk
