@@ -26,7 +26,7 @@ define equiv_run
 	@mkdir -p $(EQUIV_DIR)/$(1)/in
 	cp $(EQUIV_LAYOUTS)/$(1)/base/6_final.v $(EQUIV_DIR)/$(1)/in/6_final.v
 	cp -r $(SYNTH_DIR)/$(1)/stages $(EQUIV_DIR)/$(1)/in/stages
-	@cmp -s $(SYNTH_DIR)/$(1)/$(2).v $(EQUIV_LAYOUTS)/$(1)/base/1_synth.v 2>/dev/null \
+	@cmp -s $(SYNTH_DIR)/$(1)/$(2).v $(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v 2>/dev/null \
 	  && echo "equivalence: the stages come from the run that gave the layout's netlist" \
 	  || echo "equivalence: the stages come from another synthesis run, and only guide the search"
 	$(GATESYN) ref --top $(2) $(addprefix -G ,$(3)) $(addprefix --lib ,$(SYNTH_LIBS)) \
