@@ -4,6 +4,7 @@ EQUIV_LAYOUTS ?= $(BUILD)/pnr/results/asap7
 EQUIV_DIR := $(BUILD)/equiv
 EQUIV_THREADS ?= 4
 EQUIV_WALL ?= 3600
+EQUIV_TOP_WALL ?= 5400
 
 # Physical cells of the layout. The job ignores only these, and only after a check that none of
 # them connects a net.
@@ -15,50 +16,98 @@ EQUIV_UNITS := lsd_top_1 lsd_core lsd_qr lsd_backend lsd_dispatch
 
 .PHONY: equiv $(addprefix equiv-,$(EQUIV_UNITS))
 
-# One proof: $(call equiv_run,name,top,parameters,synthesis target). The stages of the synthesis
-# run guide the search. The checker refuses inputs in its own folder and paths through links,
-# so it runs in the unit's folder with copies of its inputs in in/.
-define equiv_run
+# Inputs of one layout: $(call equiv_inputs,name,top,synthesis target)
+define equiv_inputs
 	@test -f $(EQUIV_LAYOUTS)/$(1)/base/6_final.v || \
 	  { echo "equivalence: no routed netlist $(EQUIV_LAYOUTS)/$(1)/base/6_final.v"; exit 1; }
-	@test -d $(SYNTH_DIR)/$(1)/stages || $(MAKE) --no-print-directory $(4)
+	@test -d $(SYNTH_DIR)/$(1)/stages || $(MAKE) --no-print-directory $(3)
 	rm -rf $(EQUIV_DIR)/$(1)
-	@mkdir -p $(EQUIV_DIR)/$(1)/in
-	cp $(EQUIV_LAYOUTS)/$(1)/base/6_final.v $(EQUIV_DIR)/$(1)/in/6_final.v
-	cp -r $(SYNTH_DIR)/$(1)/stages $(EQUIV_DIR)/$(1)/in/stages
 	@cmp -s $(SYNTH_DIR)/$(1)/$(2).v $(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v 2>/dev/null \
 	  && echo "equivalence: the stages come from the run that gave the layout's netlist" \
 	  || echo "equivalence: the stages come from another synthesis run, and only guide the search"
+endef
+
+# A job against the RTL: $(call equiv_rtl_job,folder,top,parameters,netlist,wall,name)
+# The checker refuses inputs in its own folder and paths through links, so they are copied
+# into in/ below the folder it runs in.
+define equiv_rtl_job
+	@mkdir -p $(1)/in
+	cp $(4) $(1)/in/netlist.v
+	cp -r $(SYNTH_DIR)/$(6)/stages $(1)/in/stages
 	$(GATESYN) ref --top $(2) $(addprefix -G ,$(3)) $(addprefix --lib ,$(SYNTH_LIBS)) \
-	  -o $(EQUIV_DIR)/$(1)/in/ref.v --findings $(EQUIV_DIR)/$(1)/in/findings.txt -f $(RTL_F) \
-	  > $(EQUIV_DIR)/$(1)/ref.log 2>&1
-	$(PYTHON) tools/equiv_job.py --folder $(EQUIV_DIR)/$(1) --netlist in/6_final.v --top $(2) \
+	  -o $(1)/in/ref.v --findings $(1)/in/findings.txt -f $(RTL_F) > $(1)/ref.log 2>&1
+	$(PYTHON) tools/equiv_job.py --folder $(1) --netlist in/netlist.v --top $(2) \
 	  --libs $(abspath $(SYNTH_LIBS)) --physical $(EQUIV_PHYSICAL) --threads $(EQUIV_THREADS) \
-	  --wall $(EQUIV_WALL) | tee $(EQUIV_DIR)/$(1)/physical.txt
-	cd $(EQUIV_DIR)/$(1) && { env time -f 'wall %e s, peak %M KiB' -o runtime.txt \
+	  --wall $(5) | tee $(1)/physical.txt
+	$(call equiv_check,$(1))
+endef
+
+# A job of the routed netlist against the synthesized one, registers paired:
+# $(call equiv_layout_job,folder,top,synthesized netlist,routed netlist)
+define equiv_layout_job
+	@mkdir -p $(1)/in
+	cp $(3) $(1)/in/synthesized.v
+	cp $(4) $(1)/in/netlist.v
+	$(PYTHON) tools/equiv_job.py --folder $(1) --golden in/synthesized.v --netlist in/netlist.v \
+	  --top $(2) --libs $(abspath $(SYNTH_LIBS)) --physical $(EQUIV_PHYSICAL) \
+	  --threads $(EQUIV_THREADS) --wall $(EQUIV_WALL) | tee $(1)/physical.txt
+	$(call equiv_check,$(1))
+endef
+
+# Only exit 0 passes: no answer within the budget is a failure
+define equiv_check
+	cd $(1) && { env time -f 'wall %e s, peak %M KiB' -o runtime.txt \
 	  $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; echo $$? > exit_code; }
-	@cat $(EQUIV_DIR)/$(1)/runtime.txt
-	@grep -h "Verdict" $(EQUIV_DIR)/$(1)/eqcheck.out || echo "equivalence: $(1) gave no verdict"
-	@test "$$(cat $(EQUIV_DIR)/$(1)/exit_code)" = 0 && echo PASS > $(EQUIV_DIR)/$(1)/result \
-	  || echo "FAIL exit $$(cat $(EQUIV_DIR)/$(1)/exit_code)" > $(EQUIV_DIR)/$(1)/result
+	@cat $(1)/runtime.txt
+	@grep -h "Verdict" $(1)/eqcheck.out || echo "equivalence: $(1) gave no verdict"
+	@test "$$(cat $(1)/exit_code)" = 0 && echo PASS > $(1)/result \
+	  || echo "FAIL exit $$(cat $(1)/exit_code)" > $(1)/result
+	@echo "equivalence $(1): $$(cat $(1)/result)"
+endef
+
+# The unit's result, PASS only if every job of it passed
+define equiv_result
+	@cat $(EQUIV_DIR)/$(1)/*/result 2>/dev/null | sort -u | \
+	  { read first; read second; test "$$first" = PASS -a -z "$$second"; } \
+	  && echo PASS > $(EQUIV_DIR)/$(1)/result || echo FAIL > $(EQUIV_DIR)/$(1)/result
+	@cat $(EQUIV_DIR)/$(1)/*/runtime.txt 2>/dev/null | awk '{ s += $$2 } END { print "wall", s, "s" }' \
+	  > $(EQUIV_DIR)/$(1)/runtime.txt
 	@echo "equivalence $(1): $$(cat $(EQUIV_DIR)/$(1)/result)"
 	@test "$$(cat $(EQUIV_DIR)/$(1)/result)" = PASS
 endef
 
+# One job for each unit, the routed netlist against the RTL
+define equiv_unit
+	$(call equiv_inputs,$(1),$(2),$(4))
+	$(call equiv_rtl_job,$(EQUIV_DIR)/$(1)/rtl,$(2),$(3),$(EQUIV_LAYOUTS)/$(1)/base/6_final.v,$(EQUIV_WALL),$(1))
+	$(call equiv_result,$(1))
+endef
+
+# The reduced top is too large for one job. Its synthesized netlist, the layout's own input, is
+# proved against the RTL, and the routed netlist against that netlist.
+define equiv_split
+	$(call equiv_inputs,$(1),$(2),$(4))
+	@test -f $(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v || \
+	  { echo "equivalence: no synthesized netlist $(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v"; exit 1; }
+	$(call equiv_layout_job,$(EQUIV_DIR)/$(1)/layout,$(2),$(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v,$(EQUIV_LAYOUTS)/$(1)/base/6_final.v)
+	$(call equiv_rtl_job,$(EQUIV_DIR)/$(1)/synthesis,$(2),$(3),$(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v,$(EQUIV_TOP_WALL),$(1))
+	$(call equiv_result,$(1))
+endef
+
 equiv-lsd_top_1:
-	$(call equiv_run,lsd_top_1,lsd_top,NUM_CORES=1,synth-top-1)
+	$(call equiv_split,lsd_top_1,lsd_top,NUM_CORES=1,synth-top-1)
 
 equiv-lsd_core:
-	$(call equiv_run,lsd_core,lsd_core,,synth-core)
+	$(call equiv_unit,lsd_core,lsd_core,,synth-core)
 
 equiv-lsd_qr:
-	$(call equiv_run,lsd_qr,lsd_qr,,synth-qr)
+	$(call equiv_unit,lsd_qr,lsd_qr,,synth-qr)
 
 equiv-lsd_backend:
-	$(call equiv_run,lsd_backend,lsd_backend,,synth-backend)
+	$(call equiv_unit,lsd_backend,lsd_backend,,synth-backend)
 
 equiv-lsd_dispatch:
-	$(call equiv_run,lsd_dispatch,lsd_dispatch,,synth-dispatch)
+	$(call equiv_unit,lsd_dispatch,lsd_dispatch,,synth-dispatch)
 
 # Every layout in turn, with one line each at the end. A missing result is a failure.
 equiv:

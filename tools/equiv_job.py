@@ -33,6 +33,7 @@ def quoted(items):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, help="routed netlist, as the job names it")
+    parser.add_argument("--golden", help="a synthesized netlist in place of the RTL reference")
     parser.add_argument("--top", required=True)
     parser.add_argument("--libs", nargs="+", required=True)
     parser.add_argument("--physical", nargs="*", default=[], help="fill, tap and decap cells")
@@ -54,19 +55,33 @@ def main():
             print(f"connected physical cell {line}", file=sys.stderr)
         sys.exit(f"{len(connected)} physical cells connect a net")
 
-    lines = [
-        "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        f"  - ['{args.netlist}', 'in/ref.v.boxes']",
-        f"verilog_design1_top: '{args.top}'",
-        f"verilog_design2_top: '{args.top}'",
-        f"liberty_files: {quoted(args.libs)}",
-        "mode: replace",
-        "golden_x: dont_care",
-        "coarse_cells: true",
-        "clock: ['clk']",
-        "hints: ['in/stages']",
-    ]
+    # Against the RTL registers are free, since synthesis merges and drops them. Against the
+    # synthesized netlist they are paired, since the layout only buffers and resizes.
+    if args.golden:
+        lines = [
+            "input_paths:",
+            f"  - ['{args.golden}']",
+            f"  - ['{args.netlist}']",
+            f"verilog_design1_top: '{args.top}'",
+            f"verilog_design2_top: '{args.top}'",
+            f"liberty_files: {quoted(args.libs)}",
+            "registers: paired",
+            "clock: ['clk']",
+        ]
+    else:
+        lines = [
+            "input_paths:",
+            "  - ['in/ref.v', 'in/ref.v.boxes']",
+            f"  - ['{args.netlist}', 'in/ref.v.boxes']",
+            f"verilog_design1_top: '{args.top}'",
+            f"verilog_design2_top: '{args.top}'",
+            f"liberty_files: {quoted(args.libs)}",
+            "mode: replace",
+            "golden_x: dont_care",
+            "coarse_cells: true",
+            "clock: ['clk']",
+            "hints: ['in/stages']",
+        ]
     if found:
         lines.append(f"ignored_cells: {quoted(sorted(found))}")
     lines += [
