@@ -7,6 +7,7 @@ rtl/lsd_bank_ctrl.sv
 rtl/lsd_rsqrt_table.sv
 rtl/lsd_rsqrt.sv
 rtl/lsd_qr_start.sv
+rtl/lsd_qr_mul.sv
 rtl/lsd_qr_step.sv
 rtl/lsd_qr.sv
 rtl/lsd_chan_store.sv
@@ -22,4 +23,5 @@ rtl/lsd_traceback.sv
 rtl/lsd_llr.sv
 rtl/lsd_backend.sv
 rtl/lsd_outbuf.sv
+rtl/lsd_advance_tree.sv
 rtl/lsd_top.sv

@@ -1,9 +1,10 @@
 # Top-level testbench
 
-TOP_DIR := $(BUILD)/top
-TOP_SIM := $(TOP_DIR)/obj/Vlsd_tb
 TOP_NUM_CORES ?= 8
 TOP_STORE_DEPTH ?= 1024
+# Every reduced build gets its own folder, because tests of different builds run in parallel
+TOP_DIR := $(BUILD)/top$(if $(filter-out 8-1024,$(TOP_NUM_CORES)-$(TOP_STORE_DEPTH)),-$(TOP_NUM_CORES)-$(TOP_STORE_DEPTH))
+TOP_SIM := $(TOP_DIR)/obj/Vlsd_tb
 TOP_TIMEOUT ?= 200000
 TOP_SEED ?= 1
 TOP_ARGS ?=
@@ -28,27 +29,34 @@ $(BUILD)/cases/%/meta.json: dv/tests/cases/%.json dv/model/gen_case.py dv/model/
 	rm -rf $(@D)
 	mv $(@D).tmp $(@D)
 
+# Every acceptance cycle is then checked against the model, from the handshakes that the run
+# recorded in its trace
 top-sim:
 	@test -n "$(TOP_CASE)" || { echo "error: TOP_CASE is not set" >&2; exit 1; }
+	@test -n "$(TOP_TEST)" || { echo "error: TOP_TEST is not set" >&2; exit 1; }
 	$(MAKE) --no-print-directory top-build
-	@mkdir -p $(BUILD)/cases
+	@mkdir -p $(BUILD)/cases $(BUILD)/traces
 	flock $(BUILD)/cases/.lock $(MAKE) --no-print-directory $(BUILD)/cases/$(TOP_CASE)/meta.json
+	rm -f $(BUILD)/traces/$(TOP_TEST).txt
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
 	  +case=$(BUILD)/cases/$(TOP_CASE) +seed=$(TOP_SEED) +timeout=$(TOP_TIMEOUT) \
-	  +test=$(or $(TOP_TEST),$(TOP_CASE)) $(TOP_ARGS)
+	  +test=$(TOP_TEST) +trace=$(BUILD)/traces/$(TOP_TEST).txt $(TOP_ARGS)
+	$(PYTHON) dv/model/check_accept.py $(BUILD)/cases/$(TOP_CASE) $(BUILD)/traces/$(TOP_TEST).txt
 
-# One top-level test: $(call top_test,name,case,seed,plusargs). The case, seed and plusargs of
-# every test are kept in variables, so that the same list can be run in another simulator.
+# One top-level test: $(call top_test,name,case,seed,plusargs,build settings). The case, seed,
+# plusargs and build of every test are kept in variables, so that the same list can be run in
+# another simulator.
 define top_test
 TESTS += $(1)
 TOP_TESTS += $(1)
 TOP_CASE.$(1) := $(2)
 TOP_SEED.$(1) := $(3)
 TOP_ARGS.$(1) := $(4)
+TOP_BUILD.$(1) := $(5)
 .PHONY: test-$(1)
 test-$(1):
 	@dv/scripts/run_test.sh $(1) $$(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=$(2) TOP_TEST=$(1) TOP_SEED=$(3) TOP_ARGS="$(4)"
+	  TOP_CASE=$(2) TOP_TEST=$(1) TOP_SEED=$(3) TOP_ARGS="$(4)" $(5)
 endef
 
 TOP_TESTS :=
@@ -70,3 +78,24 @@ $(eval $(call top_test,top_errors,top_errors,1,+tready=high))
 $(eval $(call top_test,top_error_short,top_error_short,1,+tready=high))
 $(eval $(call top_test,top_flush,top_flush,1,+tready=high))
 $(eval $(call top_test,top_reset,top_reset,1,+tready=high))
+
+# FLUSH set and cleared back to back at 1x1 QPSK, once with every leaf of the advance tree low and
+# once while the lead is low and the leaves are still high
+$(eval $(call top_test,top_flush_pulse_frozen,top_flush_pulse,1,+tready=high +flush_pulse=frozen))
+$(eval $(call top_test,top_flush_pulse_window,top_flush_pulse,1,+tready=high +flush_pulse=window))
+
+# Reduced builds, where condition 3 of the acceptance rule can hold a vector back alone
+$(eval $(call top_test,top_one_core,top_one_core,1,+tready=high,TOP_NUM_CORES=1 TOP_STORE_DEPTH=64))
+$(eval $(call top_test,top_two_cores,top_two_cores,1,+tready=high,TOP_NUM_CORES=2 TOP_STORE_DEPTH=64))
+
+# The same cases with random gaps on both inputs, every acceptance still checked against the
+# model
+$(eval $(call top_test,top_one_core_gaps,top_one_core,2,+tready=high +gaps=30,TOP_NUM_CORES=1 TOP_STORE_DEPTH=64))
+$(eval $(call top_test,top_two_cores_gaps,top_two_cores,4,+tready=high +gaps=30,TOP_NUM_CORES=2 TOP_STORE_DEPTH=64))
+
+# One vector a cycle into random tready, so the output buffer fills and advance toggles
+$(eval $(call top_test,top_small_mixed_random_tready,top_small_mixed,5,+tready=random))
+
+# Long jobs at one and two cycles per vector into random tready, so advance drops while the
+# store is read
+$(eval $(call top_test,top_backpressure,top_backpressure,11,+tready=random))
