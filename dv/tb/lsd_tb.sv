@@ -1220,6 +1220,8 @@ module lsd_tb;
   bit leaves_low;
   bit leaves_high;
 
+  // A netlist keeps none of these names, so short flushes run on the RTL only
+`ifndef LSD_NETLIST
   assign leaves_low = (dut.core_advance == '0) && (dut.dispatch_advance == '0) &&
       (dut.store_advance == '0) && (dut.rotate_advance == '0) && (dut.backend_advance == '0) &&
       (dut.outbuf_advance == '0);
@@ -1237,6 +1239,15 @@ module lsd_tb;
       if (!dut.advance_lead && leaves_high) flush_window_cycles <= flush_window_cycles + 1;
     end
   end
+`else
+  assign leaves_low  = 1'b0;
+  assign leaves_high = 1'b0;
+  initial begin
+    flush_cycles = 0;
+    flush_frozen_cycles = 0;
+    flush_window_cycles = 0;
+  end
+`endif
 
   // Watchdog and masked interrupt
   always @(posedge clk) begin
@@ -1395,6 +1406,7 @@ module lsd_tb;
     // window form the sink first takes three beats, so the leaves rise with the fill at five, the
     // waiting beat makes it six, and the flush lands while the lead is low and the leaves are
     // still high.
+`ifndef LSD_NETLIST
     if (flush_pulse != "") begin
       if (dut.u_outbuf.count_q != 4'd8 || !leaves_low || !dut.beat_valid)
         fail($sformatf(
@@ -1409,6 +1421,7 @@ module lsd_tb;
         while (dut.u_outbuf.count_q != 4'd5) @(posedge clk);
       end
     end
+`endif
     pulse_cycles = flush_cycles;
     pulse_frozen = flush_frozen_cycles;
     pulse_window = flush_window_cycles;
@@ -1607,6 +1620,10 @@ module lsd_tb;
     void'($value$plusargs("flush_pulse=%s", flush_pulse));
     if (flush_pulse != "" && flush_pulse != "frozen" && flush_pulse != "window")
       $fatal(1, "lsd_tb: +flush_pulse must be frozen or window");
+`ifdef LSD_NETLIST
+    if (flush_pulse != "")
+      $fatal(1, "lsd_tb: +flush_pulse reads the advance tree, which a netlist lacks");
+`endif
     void'($value$plusargs("trace=%s", trace_path));
     if (ready_mode == "random") random_ready = 1;
     else if (ready_mode != "high") $fatal(1, "lsd_tb: +tready must be high or random");
