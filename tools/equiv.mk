@@ -16,11 +16,13 @@ EQUIV_UNITS := lsd_top_1 lsd_core lsd_qr lsd_backend lsd_dispatch
 
 .PHONY: equiv $(addprefix equiv-,$(EQUIV_UNITS))
 
-# Inputs of one layout: $(call equiv_inputs,name,top,synthesis target)
+# Inputs of one layout: $(call equiv_inputs,name,top,synthesis target). Synthesis runs again
+# unless its netlist is the one the layout started from, so the stages fit the RTL of this tree.
 define equiv_inputs
 	@test -f $(EQUIV_LAYOUTS)/$(1)/base/6_final.v || \
 	  { echo "equivalence: no routed netlist $(EQUIV_LAYOUTS)/$(1)/base/6_final.v"; exit 1; }
-	@test -d $(SYNTH_DIR)/$(1)/stages || $(MAKE) --no-print-directory $(3)
+	@test -d $(SYNTH_DIR)/$(1)/stages && cmp -s $(SYNTH_DIR)/$(1)/$(2).v \
+	  $(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v || $(MAKE) --no-print-directory $(3)
 	rm -rf $(EQUIV_DIR)/$(1)
 	@cmp -s $(SYNTH_DIR)/$(1)/$(2).v $(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v 2>/dev/null \
 	  && echo "equivalence: the stages come from the run that gave the layout's netlist" \
