@@ -46,7 +46,8 @@ define synth_run
 	set -o pipefail; env time -f 'wall %e s, peak %M KiB' -o $(SYNTH_DIR)/$(1)/runtime.txt \
 	  $(GATESYN) tools/synth.tcl top=$(2) out=$(SYNTH_DIR)/$(1) filelist=$(RTL_F) sdc=$(SYNTH_SDC) \
 	  libs="$(SYNTH_LIBS)" lefs="$(SYNTH_LEFS)" rc=$(SYNTH_RC) dont_use="$(SYNTH_DONT_USE)" \
-	  params="$(3)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT) 2>&1 | tee $(SYNTH_DIR)/$(1)/synth.log
+	  params="$(3)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT) stages=$(SYNTH_DIR)/$(1)/stages \
+	  2>&1 | tee $(SYNTH_DIR)/$(1)/synth.log
 	@cat $(SYNTH_DIR)/$(1)/runtime.txt
 endef
 
@@ -81,13 +82,10 @@ synth-summary:
 synth-tree-check:
 	$(PYTHON) tools/check_advance_tree.py $(SYNTH_DIR)/lsd_top/lsd_top.v
 
-# The top-level testbench in the second simulator, four-state, on one case
+# The top-level testbench in the second simulator, four-state, on one case in CI
 TESTS += top_2x2_16qam_second_sim
-.PHONY: test-top_2x2_16qam_second_sim
-test-top_2x2_16qam_second_sim:
-	@mkdir -p $(BUILD)/cases $(BUILD)/second_sim
-	@flock $(BUILD)/cases/.lock $(MAKE) --no-print-directory $(BUILD)/cases/top_2x2_16qam/meta.json
-	@dv/scripts/run_test.sh top_2x2_16qam_second_sim $(POPPY) sim -f $(RTL_F) -f rtl/lsd_checkers.f \
-	  -f dv/tb/lsd_tb.f --top lsd_tb --seed 1 +case=$(BUILD)/cases/top_2x2_16qam +tready=high \
-	  +seed=1 +timeout=200000
+
 include tools/pnr.mk
+include tools/second_sim.mk
+include tools/gatelevel.mk
+include tools/equiv.mk

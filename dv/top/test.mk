@@ -73,105 +73,59 @@ top-sim:
 	  +test=$(TOP_TEST) +trace=$(BUILD)/traces/$(TOP_TEST).txt $(TOP_ARGS)
 	$(PYTHON) dv/model/check_accept.py $(BUILD)/cases/$(TOP_CASE) $(BUILD)/traces/$(TOP_TEST).txt
 
-# Tests
-TESTS += top_2x2_16qam
-.PHONY: test-top_2x2_16qam
-test-top_2x2_16qam:
-	@dv/scripts/run_test.sh top_2x2_16qam $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_2x2_16qam TOP_TEST=top_2x2_16qam TOP_SEED=1 TOP_ARGS=+tready=high
-
-TESTS += top_2x2_16qam_random_tready
-.PHONY: test-top_2x2_16qam_random_tready
-test-top_2x2_16qam_random_tready:
-	@dv/scripts/run_test.sh top_2x2_16qam_random_tready $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_2x2_16qam TOP_TEST=top_2x2_16qam_random_tready TOP_SEED=7 TOP_ARGS=+tready=random
-
-TESTS += top_2x2_16qam_two_jobs
-.PHONY: test-top_2x2_16qam_two_jobs
-test-top_2x2_16qam_two_jobs:
-	@dv/scripts/run_test.sh top_2x2_16qam_two_jobs $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_2x2_16qam_two_jobs TOP_TEST=top_2x2_16qam_two_jobs TOP_SEED=1 TOP_ARGS=+tready=high
-
-TESTS += top_small_mixed
-.PHONY: test-top_small_mixed
-test-top_small_mixed:
-	@dv/scripts/run_test.sh top_small_mixed $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_small_mixed TOP_TEST=top_small_mixed TOP_SEED=1 TOP_ARGS=+tready=high
-
-# Same case with random gaps on both inputs, latency still checked to the cycle
-TESTS += top_small_mixed_gaps
-.PHONY: test-top_small_mixed_gaps
-test-top_small_mixed_gaps:
-	@dv/scripts/run_test.sh top_small_mixed_gaps $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_small_mixed TOP_TEST=top_small_mixed_gaps TOP_SEED=3 TOP_ARGS="+tready=high +gaps=25"
-
-# One top-level test per case, tready high, with optional plusargs and build settings
+# One top-level test: $(call top_test,name,case,seed,plusargs,build settings). The case, seed,
+# plusargs and build of every test are kept in variables, so that the same list can be run in
+# another simulator.
 define top_test
 TESTS += $(1)
+TOP_TESTS += $(1)
+TOP_CASE.$(1) := $(2)
+TOP_SEED.$(1) := $(3)
+TOP_ARGS.$(1) := $(4)
+TOP_BUILD.$(1) := $(5)
 .PHONY: test-$(1)
 test-$(1):
 	@dv/scripts/run_test.sh $(1) $$(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=$(1) TOP_TEST=$(1) TOP_SEED=1 TOP_ARGS="+tready=high $(2)" $(3)
+	  TOP_CASE=$(2) TOP_TEST=$(1) TOP_SEED=$(3) TOP_ARGS="$(4)" $(5)
 endef
 
-$(eval $(call top_test,top_configs))
-$(eval $(call top_test,top_cfg_change))
-$(eval $(call top_test,top_one_vector_jobs))
-$(eval $(call top_test,top_small_large))
+TOP_TESTS :=
+
+$(eval $(call top_test,top_2x2_16qam,top_2x2_16qam,1,+tready=high))
+$(eval $(call top_test,top_2x2_16qam_random_tready,top_2x2_16qam,7,+tready=random))
+$(eval $(call top_test,top_2x2_16qam_two_jobs,top_2x2_16qam_two_jobs,1,+tready=high))
+$(eval $(call top_test,top_small_mixed,top_small_mixed,1,+tready=high))
+# Same case with random gaps on both inputs, latency still checked to the cycle
+$(eval $(call top_test,top_small_mixed_gaps,top_small_mixed,3,+tready=high +gaps=25))
+$(eval $(call top_test,top_configs,top_configs,1,+tready=high))
+$(eval $(call top_test,top_cfg_change,top_cfg_change,1,+tready=high))
+$(eval $(call top_test,top_one_vector_jobs,top_one_vector_jobs,1,+tready=high))
+$(eval $(call top_test,top_small_large,top_small_large,1,+tready=high))
 # The requirement is one 4x4 256-QAM K = 10 vector every 9 cycles
-$(eval $(call top_test,top_throughput,+rate=9 +timeout=80000))
-$(eval $(call top_test,top_corners))
-$(eval $(call top_test,top_errors))
-$(eval $(call top_test,top_error_short))
-$(eval $(call top_test,top_flush))
-$(eval $(call top_test,top_reset))
+$(eval $(call top_test,top_throughput,top_throughput,1,+tready=high +rate=9 +timeout=80000))
+$(eval $(call top_test,top_corners,top_corners,1,+tready=high))
+$(eval $(call top_test,top_errors,top_errors,1,+tready=high))
+$(eval $(call top_test,top_error_short,top_error_short,1,+tready=high))
+$(eval $(call top_test,top_flush,top_flush,1,+tready=high))
+$(eval $(call top_test,top_reset,top_reset,1,+tready=high))
 
 # FLUSH set and cleared back to back at 1x1 QPSK, once with every leaf of the advance tree low and
 # once while the lead is low and the leaves are still high
-TESTS += top_flush_pulse_frozen top_flush_pulse_window
-.PHONY: test-top_flush_pulse_frozen test-top_flush_pulse_window
-test-top_flush_pulse_frozen:
-	@dv/scripts/run_test.sh top_flush_pulse_frozen $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_flush_pulse TOP_TEST=top_flush_pulse_frozen TOP_SEED=1 \
-	  TOP_ARGS="+tready=high +flush_pulse=frozen"
-
-test-top_flush_pulse_window:
-	@dv/scripts/run_test.sh top_flush_pulse_window $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_flush_pulse TOP_TEST=top_flush_pulse_window TOP_SEED=1 \
-	  TOP_ARGS="+tready=high +flush_pulse=window"
+$(eval $(call top_test,top_flush_pulse_frozen,top_flush_pulse,1,+tready=high +flush_pulse=frozen))
+$(eval $(call top_test,top_flush_pulse_window,top_flush_pulse,1,+tready=high +flush_pulse=window))
 
 # Reduced builds, where condition 3 of the acceptance rule can hold a vector back alone
-$(eval $(call top_test,top_one_core,,TOP_NUM_CORES=1 TOP_STORE_DEPTH=64))
-$(eval $(call top_test,top_two_cores,,TOP_NUM_CORES=2 TOP_STORE_DEPTH=64))
+$(eval $(call top_test,top_one_core,top_one_core,1,+tready=high,TOP_NUM_CORES=1 TOP_STORE_DEPTH=64))
+$(eval $(call top_test,top_two_cores,top_two_cores,1,+tready=high,TOP_NUM_CORES=2 TOP_STORE_DEPTH=64))
 
 # The same cases with random gaps on both inputs, every acceptance still checked against the
 # model
-TESTS += top_one_core_gaps
-.PHONY: test-top_one_core_gaps
-test-top_one_core_gaps:
-	@dv/scripts/run_test.sh top_one_core_gaps $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_one_core TOP_TEST=top_one_core_gaps TOP_SEED=2 \
-	  TOP_ARGS="+tready=high +gaps=30" TOP_NUM_CORES=1 TOP_STORE_DEPTH=64
-
-TESTS += top_two_cores_gaps
-.PHONY: test-top_two_cores_gaps
-test-top_two_cores_gaps:
-	@dv/scripts/run_test.sh top_two_cores_gaps $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_two_cores TOP_TEST=top_two_cores_gaps TOP_SEED=4 \
-	  TOP_ARGS="+tready=high +gaps=30" TOP_NUM_CORES=2 TOP_STORE_DEPTH=64
+$(eval $(call top_test,top_one_core_gaps,top_one_core,2,+tready=high +gaps=30,TOP_NUM_CORES=1 TOP_STORE_DEPTH=64))
+$(eval $(call top_test,top_two_cores_gaps,top_two_cores,4,+tready=high +gaps=30,TOP_NUM_CORES=2 TOP_STORE_DEPTH=64))
 
 # One vector a cycle into random tready, so the output buffer fills and advance toggles
-TESTS += top_small_mixed_random_tready
-.PHONY: test-top_small_mixed_random_tready
-test-top_small_mixed_random_tready:
-	@dv/scripts/run_test.sh top_small_mixed_random_tready $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_small_mixed TOP_TEST=top_small_mixed_random_tready TOP_SEED=5 \
-	  TOP_ARGS=+tready=random
+$(eval $(call top_test,top_small_mixed_random_tready,top_small_mixed,5,+tready=random))
 
 # Long jobs at one and two cycles per vector into random tready, so advance drops while the
 # store is read
-TESTS += top_backpressure
-.PHONY: test-top_backpressure
-test-top_backpressure:
-	@dv/scripts/run_test.sh top_backpressure $(MAKE) --no-print-directory top-sim \
-	  TOP_CASE=top_backpressure TOP_TEST=top_backpressure TOP_SEED=11 TOP_ARGS=+tready=random
+$(eval $(call top_test,top_backpressure,top_backpressure,11,+tready=random))
