@@ -282,17 +282,17 @@ Search core
 A core has two slots. Slot A issues on even cycles and slot B on odd ones, counting advance cycles
 from reset. Both share one loop of six stages.
 
-======  ======================================================================================
-stage   work
-======  ======================================================================================
-select  next parent, from the partial list (early issue) or the frozen list; row values of the
-        level from the slot's context
-slice   the residuals at every point and midpoint, the child order, the ``C_l`` residuals
-square  ``e^2`` with one multiply, and the parent part of the next level's interference
-add     ``PED_p + e^2`` and each child's ``b``
-compare every list entry against every child on the key
-merge   new ranks, one-hot selection and the write of the slot's list
-======  ======================================================================================
+=======  ======================================================================================
+stage    work
+=======  ======================================================================================
+select   next parent, from the partial list (early issue) or the frozen list; row values of the
+         level from the slot's context
+slice    the residuals at every point and midpoint, the child order, the ``C_l`` residuals
+square   ``e^2`` with one multiply, and the parent part of the next level's interference
+add      ``PED_p + e^2`` and each child's ``b``
+compare  every list entry against every child on the key
+merge    new ranks, one-hot selection and the write of the slot's list
+=======  ======================================================================================
 
 A parent issued in cycle ``t`` writes its slot's list at the end of ``t + 5`` and the select of
 ``t + 6`` sees it, so the loop takes three slot cycles. Every stage carries its slot, its
