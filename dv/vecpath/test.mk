@@ -77,14 +77,27 @@ $(VECPATH_BUILD)/outbuf/tb: $(VECPATH_OUTBUF_SRC) $(VECPATH_LINT)
 	$(VERILATOR) $(VECPATH_VFLAGS) -Mdir $(VECPATH_BUILD)/outbuf -o tb $(VECPATH_LINT) \
 	  $(VECPATH_OUTBUF_SRC) --top-module tb_outbuf
 
+# Both tests share one model, built first under a lock like the dispatcher's below
+VECPATH_OUTBUF_MAKE := flock $(VECPATH_BUILD)/outbuf.lock $(MAKE) --no-print-directory \
+  $(VECPATH_BUILD)/outbuf/tb
+
+TEST_MODELS += vecpath-outbuf-model
+
+.PHONY: vecpath-outbuf-model
+vecpath-outbuf-model:
+	@mkdir -p $(VECPATH_BUILD)
+	-@$(VECPATH_OUTBUF_MAKE) >$(VECPATH_BUILD)/outbuf_model.log 2>&1
+
+test-vecpath_outbuf test-vecpath_outbuf_toggle: | vecpath-outbuf-model
+
 test-vecpath_outbuf:
 	@dv/scripts/run_test.sh vecpath_outbuf bash -c \
-	  '$(MAKE) --no-print-directory $(VECPATH_BUILD)/outbuf/tb && \
+	  'mkdir -p $(VECPATH_BUILD) && $(VECPATH_OUTBUF_MAKE) && \
 	   $(VECPATH_BUILD)/outbuf/tb +seed=11 $(VECPATH_RUN)'
 
 test-vecpath_outbuf_toggle:
 	@dv/scripts/run_test.sh vecpath_outbuf_toggle bash -c \
-	  '$(MAKE) --no-print-directory $(VECPATH_BUILD)/outbuf/tb && \
+	  'mkdir -p $(VECPATH_BUILD) && $(VECPATH_OUTBUF_MAKE) && \
 	   $(VECPATH_BUILD)/outbuf/tb +seed=12 +mode=4 $(VECPATH_RUN)'
 
 # Dispatcher with the store and the rotation against the model's schedule: eight cores with
