@@ -56,7 +56,7 @@ tree, and were fixed in the documents, the tests and the checkers.
      - medium
      - The compare stage (PED add then a 64-bit compare) and the slice stage each exceed 2.5 ns at the slow corner.
      - Six-stage loop with the PED add alone in a stage, and all residuals in parallel ordered by their signs.
-     - Synthesis of the core at 400 MHz (make synth-core) meets the clock with 57 ps to spare on the layout estimate. The full design misses, see the known issues in the README.
+     - Synthesis at 400 MHz on the layout estimate: the core alone (make synth-core) with 41 ps to spare and the whole block (make synth) with 19 ps. Layout of the core (make pnr-core) with +223 ps setup slack at the slow corner.
    * - DR9
      - medium
      - One MGS engine with one matrix in flight needs about 38 cycles per matrix, so loading 1,024 matrices takes longer than detecting a job.
