@@ -7,7 +7,7 @@ COV_DATA := $(COV_DIR)/data
 # Tests that build no simulation model add nothing to the figures, and the mutant runs measure
 # deliberately broken tests
 COV_SKIP := jobs_lint jobs_header qr_lint qr_bound backend_lint model_selfcheck model_qr_bound \
-  mutants_%
+  mutants_% ldpc_%
 COV_TESTS = $(filter-out $(COV_SKIP),$(TESTS))
 
 .PHONY: coverage coverage-tree coverage-run coverage-tests coverage-report ci-tests

@@ -1,0 +1,8 @@
+rtl/ldpc/lsd_ldpc_datapath_checker.sv
+rtl/ldpc/lsd_ldpc_core_checker.sv
+rtl/ldpc/lsd_ldpc_core_bind.sv
+rtl/ldpc/lsd_ldpc_regs_checker.sv
+rtl/ldpc/lsd_ldpc_input_checker.sv
+rtl/ldpc/lsd_ldpc_dispatch_checker.sv
+rtl/ldpc/lsd_ldpc_output_checker.sv
+rtl/ldpc/lsd_ldpc_top_bind.sv
