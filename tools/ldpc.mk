@@ -1,0 +1,1 @@
+# Decoder synthesis and structural checks
