@@ -129,6 +129,24 @@ LLRs of codeword bits 0 to 199.
 Code tables
 -----------
 
-The base matrices and the order of the circulants within each layer come from the generator
-``dv/ldpc/scripts/gen_code_tables.py``. It writes the code ROM of the RTL and the table of the
-models, and checks the parity parts and the encoder at every run.
+The base matrices are the prototypes of IEEE Std 802.11-2020, Annex F. They are typed into the
+generator ``dv/ldpc/scripts/gen_code_tables.py`` from one public copy, the ``FmR12_template`` to
+``FmR56_template`` tables of the open-source project 802.11ad-phy-sim, and every one of the 2,160
+values was compared once with a second, independent public copy, the ``load_wifi_ldpc`` tables
+(``H_648_1_2`` to ``H_1944_5_6``) of the MATLAB class ``LDPCCode`` in the open-source project LDPC.
+The two differed in one value, block row 3 and block column 10 of the 1,296-bit rate-2/3 code (23
+against 22). A third copy, the ``PrototypeM1296_2_3`` table of the open-source project
+flexLinkPhyTX, gives 22, and so does every other copy we found, so the generator holds 22. Every
+other value matched.
+
+At every run the generator checks the dual-diagonal parity part of each code and encodes 16
+random words of each code, whose syndrome must be zero, and the test ``ldpc_tables`` fails when a
+committed table differs from what the generator would write. Note that the syndrome check cannot
+find a wrong shift, because any shift still gives a valid code, so only the comparison above
+protects the values.
+
+Within a layer we order the circulants so that the core stalls least, mainly for two slots of the
+same code taking turns and then for a slot alone. The generator starts with the columns shared
+with the next layer early and those shared with the previous layer late, then improves the order
+with a seeded search scored by the schedule rules of the microarchitecture document, so every run
+gives the same tables. The order never changes a result.
