@@ -65,10 +65,11 @@ datapath must meet them.
 cycle      read path of a read issued in cycle t
 =========  ===================================================================================
 t + 1      APP, record and sign memories addressed
-t + 2      memory data, rotation by the shift within Z
-t + 3      R_old from the record and sign, ``Q = sat(APP - R_old)``, hard decision parity bit
+t + 2      memory data, rotation by the shift within Z, R_old from the record and sign
+t + 3      ``Q = sat(APP - R_old)``, hard decision parity bit
 t + 4      Q into the Q FIFO and the sign memory, magnitude and compare into the state set
 t + 5      state set holds the circulant (last read: the set is final)
+t + 6      parity of the layer's rows closed (last read)
 =========  ===================================================================================
 
 =========  ===================================================================================
@@ -241,3 +242,41 @@ Arrays over 4,096 bits sit behind ``lsd_ldpc_ram``, a one-read one-write wrapper
 ``fakeregfile`` macros, whose read data come in the cycle after the read and hold until the next
 read. Smaller arrays are flip-flops. The macro choice and count of each memory are given in the
 table below.
+
+The wrapper tiles the macro that gives the smallest total area for the array's depth and width,
+using the areas of the platform's Liberty files (82.4, 229.3 and 275.2 square micrometres for
+``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``). It keeps a copy of the
+last read word in flops, because the macro's output is only defined in the cycle after the read.
+A read of the word that is written in the same cycle is undefined and never allowed. The core's
+schedule keeps the two apart. A column's APP word is written 5 cycles after its write issues and
+read again 6 cycles after that issue at the earliest, and the Q FIFO never reads the entry that
+it writes in the same cycle.
+
+The figures below are for one core.
+
+==================  ======================  ==================  ======  ============================
+memory              size                    macro               count   reason
+==================  ======================  ==================  ======  ============================
+APP, per slot       24 x 810 bits           fakeregfile_32x46   2 x 18  One memory per slot, so a
+                                                                        load never takes a port of
+                                                                        the decoding slot. 24 words
+                                                                        fit one row of macros.
+Check-node records  32 x 1,782 bits by      fakeregfile_32x46   39      81 rows of scale(min1),
+                    slot and layer, 24                                  scale(min2), index and sign
+                    used                                                product, 22 bits each.
+Signs               184 x 81 bits, slot 1   fakeregfile_32x46   12      6 rows of 2 macros, smaller
+                    from address 96                                     than the deeper macros at
+                                                                        this depth.
+Q FIFO              128 x 810 bits          fakeregfile_128x64  13      Three layers of 22 in flight
+                                                                        need 66 entries, and 128 is
+                                                                        the depth of one macro.
+Hard decisions      2 x 24 x 81 bits        flops                       Under 4,096 bits, and the
+                    (3,888)                                             output unit reads them
+                                                                        without an APP port.
+State sets          3 x 81 x 23 bits        flops                       Every lane of a set is read
+                    (5,589)                                             and written in one cycle, so
+                                                                        they are registers.
+==================  ======================  ==================  ======  ============================
+
+A core therefore has 87 ``fakeregfile_32x46`` and 13 ``fakeregfile_128x64`` macros, about 10,750
+square micrometres of macro area.

@@ -11,13 +11,15 @@ include $(sort $(wildcard dv/ldpc/*/test.mk))
 
 .PHONY: ldpc-lint ldpc-test
 
-# Each shipped build: the default two cores and the one-core build
+# Each shipped build, with our models of the register file macros in place of the macros
+LDPC_LINT_SOURCES = -f $(LDPC_RTL_F) -f $(LDPC_RAM_MODELS_F)
+
 ldpc-lint:
-	$(VERILATOR) --lint-only -Wall $(LDPC_LINT_VLT) -f $(LDPC_RTL_F) --top-module lsd_ldpc_top
-	$(VERILATOR) --lint-only -Wall $(LDPC_LINT_VLT) -f $(LDPC_RTL_F) --top-module lsd_ldpc_top \
+	$(VERILATOR) --lint-only -Wall $(LDPC_LINT_VLT) $(LDPC_LINT_SOURCES) --top-module lsd_ldpc_top
+	$(VERILATOR) --lint-only -Wall $(LDPC_LINT_VLT) $(LDPC_LINT_SOURCES) --top-module lsd_ldpc_top \
 	  -GNUM_CORES=1
-	$(SLANG) -f $(LDPC_RTL_F) -f $(LDPC_CHECKERS_F) --top lsd_ldpc_top -Werror
-	$(SLANG) -f $(LDPC_RTL_F) -f $(LDPC_CHECKERS_F) --top lsd_ldpc_top -GNUM_CORES=1 -Werror
+	$(SLANG) $(LDPC_LINT_SOURCES) -f $(LDPC_CHECKERS_F) --top lsd_ldpc_top -Werror
+	$(SLANG) $(LDPC_LINT_SOURCES) -f $(LDPC_CHECKERS_F) --top lsd_ldpc_top -GNUM_CORES=1 -Werror
 
 # The decoder's tests alone
 ldpc-test:

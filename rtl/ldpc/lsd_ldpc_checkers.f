@@ -1,3 +1,4 @@
+rtl/ldpc/lsd_ldpc_ram_checker.sv
 rtl/ldpc/lsd_ldpc_datapath_checker.sv
 rtl/ldpc/lsd_ldpc_core_checker.sv
 rtl/ldpc/lsd_ldpc_core_bind.sv
