@@ -103,16 +103,24 @@ Registers
 ---------
 
 Every register is 32 bits wide. Reads of reserved bits return zero and writes to them are
-ignored. An access to an address that is not in the table, or a write with pstrb other than
-4'b1111, completes with pslverr and changes nothing. A read of a write-only field returns zero.
+ignored. An access to an address that is not in the table or not a multiple of 4, or a write with
+pstrb other than 4'b1111, completes with pslverr and changes nothing. A write to a read-only
+register or to a reserved offset of a job table entry completes without pslverr and changes
+nothing, and a read of CTRL returns zero. prdata is zero outside a read access.
+
+A read returns the value the register holds in the cycle of its access phase, before the events of
+that cycle, and a write takes effect at the end of its access phase. pready follows rst_n, so an
+access whose setup phase fell in reset completes with pslverr in the first cycle after reset.
 
 =====================  ======  ======  ==========================================================
 register               offset  access  fields
 =====================  ======  ======  ==========================================================
 ID                     0x000   RO      0x4C44_5043
 CTRL                   0x004   WO      bit 0 FLUSH, write 1 to flush
-STATUS                 0x008   RO      bit 0 a job is open on the input, bit 1 a slot or the input
-                                       buffer holds a codeword, bit 2 the output is sending
+STATUS                 0x008   RO      bit 0 a job is open on the input, bit 1 the input buffer
+                                       holds a codeword or a slot is not free, bit 2 an item is
+                                       being sent (from its first presented beat to its last
+                                       handshake)
 IRQ_STATUS             0x00C   RW1C    bit 0 job end, bit 1 criterion failed, bit 2 framing error,
                                        bit 3 configuration error
 IRQ_ENABLE             0x010   RW      bits 3 to 0, reset 0
@@ -138,8 +146,9 @@ and read zero. Every field resets to zero except the iteration limit.
 
 The interrupt status bits are set by these events: job end when an item with end_of_job leaves
 (its last beat taken), criterion failed when a codeword whose criterion did not hold leaves,
-framing error and configuration error when the input unit counts one. ``irq`` is high while
-``IRQ_STATUS & IRQ_ENABLE`` is not zero. The counters are 32 bits and wrap.
+framing error and configuration error when the input unit counts one. ``irq`` is a register
+that is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, in the same cycle as the status bit.
+The counters are 32 bits and wrap.
 
 When requests meet on one register in the same cycle:
 
@@ -205,7 +214,9 @@ Writing 1 to CTRL.FLUSH drops everything in flight, from the cycle after the wri
 phase. The open job on the input and every codeword in the input buffer or in a slot are dropped,
 no marker is sent for them, and the input then waits for a beat with the first flag. An item
 whose first output beat is already presented on m_axis_bits is not dropped: it runs to its tlast,
-with flushed set on its last beat. The counters and the job table keep their values.
+with flushed set on its last beat. When its last beat is already presented at the flush (the only
+beat of a marker, for example), that beat goes out unchanged with flushed clear, because a
+presented beat must not change. The counters and the job table keep their values.
 
 Software that flushes must also restart its producer at a job boundary, because the beats of the
 interrupted job that arrive after the flush are dropped as beats outside a job, and counted as one

@@ -35,7 +35,9 @@ rotation is done, sends its item and releases the slot after the last beat's han
 
 On FLUSH every slot is freed at once except a slot whose item has a beat presented on
 m_axis_bits. That item is finished and its slot released as usual. Both rotation pointers then
-point to the slot after it, or stay at the output pointer when no item was being sent.
+point to the slot after it, or stay at the output pointer when no item was being sent. A claim or
+a core's done report in the cycle of the flush request is dropped, and a release in that cycle
+completes.
 
 The core
 --------
