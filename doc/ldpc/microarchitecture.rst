@@ -106,7 +106,7 @@ the cycle.
    selected yet or the selected layer issued its last read in an earlier cycle. The candidates
    are the slot other than that of the most recently selected layer first, and then that slot.
    A candidate slot is eligible when it is active, has reads left and is not waiting for an
-   iteration result (rule 6). The first eligible candidate is selected, and its first read may
+   iteration result (rule 7). The first eligible candidate is selected, and its first read may
    issue in the same cycle. After reset and FLUSH the most recently selected slot counts as slot
    1.
 3. Reads. The selected layer issues its circulants in the order of the code tables, one per
@@ -145,8 +145,14 @@ Cycle table
 ``doc/ldpc/timing_table.rst`` is generated from the timing model by
 ``dv/ldpc/scripts/timing_table.py``. For every code it gives the cycles of each iteration of a slot
 alone, and the cycles from start to done of 8 iterations beside a partner of each code, with both
-slots started in the same cycle, and the largest start-to-done time ``T_max(code, limit)`` that
-the model finds over partners of every code started at every offset.
+slots started in the same cycle. A core takes one start a cycle, so the tests start a pair one
+cycle apart, which the model shows gives the same cycles for every pair.
+
+The table also gives ``T_max(code, limit, early termination)``, the largest start-to-done time
+that the model finds for a codeword alone and beside a partner of every code with limit 15 and
+early termination on or off, started anywhere from two iterations before the codeword to two
+iterations after it. With early termination on, the criterion is taken never to hold, which is
+the slowest case.
 
 Latency bound
 ~~~~~~~~~~~~~
