@@ -1,0 +1,413 @@
+// Testbench of the decoder's input unit, with models of the job table, the dispatch and the cores
+module tb_input;
+  import lsd_ldpc_pkg::*;
+
+  parameter int unsigned NUM_CORES = 2;
+  // Every offered beat must be taken in its cycle once the first codeword has been copied
+  parameter bit PACE = 1'b0;
+  parameter int unsigned RELEASE_MAX = 60;
+  // Cycles before a run that stopped making progress is failed
+  parameter int unsigned TIMEOUT = 4_000_000;
+
+  localparam int unsigned SLOTS = SLOTS_PER_CORE * NUM_CORES;
+  localparam int unsigned SLOT_W = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic regs_flush = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Unit ports
+  logic s_axis_llr_tvalid = 1'b0;
+  logic s_axis_llr_tready;
+  logic [IN_DATA_W-1:0] s_axis_llr_tdata = '0;
+  logic s_axis_llr_tlast = 1'b0;
+  logic [IN_USER_W-1:0] s_axis_llr_tuser = '0;
+  logic [JOB_W-1:0] input_regs_job;
+  job_entry_t regs_input_entry;
+  logic input_regs_framing_error;
+  logic input_regs_config_error;
+  logic input_regs_open;
+  logic input_regs_holding;
+  logic dispatch_input_free;
+  logic [SLOT_W-1:0] dispatch_input_slot;
+  logic input_dispatch_claim;
+  item_meta_t input_dispatch_meta;
+  logic [NUM_CORES-1:0] input_core_load_valid;
+  logic input_core_load_slot;
+  logic [COLUMN_W-1:0] input_core_load_column;
+  llr_row_t input_core_load_row;
+  logic [NUM_CORES-1:0] input_core_start_valid;
+  logic input_core_start_slot;
+  decode_cfg_t input_core_start_cfg;
+
+  lsd_ldpc_input #(
+      .NUM_CORES(NUM_CORES)
+  ) dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_flush              (regs_flush),
+      .s_axis_llr_tvalid       (s_axis_llr_tvalid),
+      .s_axis_llr_tready       (s_axis_llr_tready),
+      .s_axis_llr_tdata        (s_axis_llr_tdata),
+      .s_axis_llr_tlast        (s_axis_llr_tlast),
+      .s_axis_llr_tuser        (s_axis_llr_tuser),
+      .input_regs_job          (input_regs_job),
+      .regs_input_entry        (regs_input_entry),
+      .input_regs_framing_error(input_regs_framing_error),
+      .input_regs_config_error (input_regs_config_error),
+      .input_regs_open         (input_regs_open),
+      .input_regs_holding      (input_regs_holding),
+      .dispatch_input_free     (dispatch_input_free),
+      .dispatch_input_slot     (dispatch_input_slot),
+      .input_dispatch_claim    (input_dispatch_claim),
+      .input_dispatch_meta     (input_dispatch_meta),
+      .input_core_load_valid   (input_core_load_valid),
+      .input_core_load_slot    (input_core_load_slot),
+      .input_core_load_column  (input_core_load_column),
+      .input_core_load_row     (input_core_load_row),
+      .input_core_start_valid  (input_core_start_valid),
+      .input_core_start_slot   (input_core_start_slot),
+      .input_core_start_cfg    (input_core_start_cfg)
+  );
+
+  // Expected items
+  typedef struct {
+    bit          marker;
+    int unsigned job;
+    int unsigned length;
+    int unsigned rate;
+    int unsigned info_bits;
+    bit          end_of_job;
+    bit          framing_error;
+    bit          config_error;
+    int unsigned limit;
+    bit          early_stop;
+    int unsigned row_base;
+  } item_t;
+
+  item_t items[$];
+  llr_row_t rows[$];
+  int unsigned expected_items;
+  int unsigned expected_framing;
+  int unsigned expected_config;
+  int errors = 0;
+
+  task automatic read_expected(string path);
+    int fd;
+    int code;
+    string kind;
+    item_t item;
+    llr_row_t row;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      code = $fscanf(fd, "%s", kind);
+      if (code != 1) $fatal(1, "expected file ends without its count line");
+      if (kind == "N") begin
+        code = $fscanf(fd, "%d %d %d", expected_items, expected_framing, expected_config);
+        break;
+      end
+      item = '{default: 0};
+      if (kind == "M") begin
+        item.marker = 1'b1;
+        item.end_of_job = 1'b1;
+        code = $fscanf(fd, "%d %d %d", item.job, item.framing_error, item.config_error);
+      end else if (kind == "C") begin
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d",
+            item.job,
+            item.length,
+            item.rate,
+            item.info_bits,
+            item.end_of_job,
+            item.limit,
+            item.early_stop
+        );
+        item.row_base = rows.size();
+        for (int unsigned r = 0; r < BLOCK_COLUMNS; r++) begin
+          code = $fscanf(fd, " R %h", row);
+          if (code != 1) $fatal(1, "short row list in %s", path);
+          rows.push_back(row);
+        end
+      end else begin
+        $fatal(1, "unknown line '%s' in %s", kind, path);
+      end
+      items.push_back(item);
+    end
+    $fclose(fd);
+    if (items.size() != expected_items) $fatal(1, "item count line disagrees with the items");
+  endtask
+
+  // Job table
+  job_entry_t table_q[NUM_JOBS];
+  assign regs_input_entry = table_q[input_regs_job];
+
+  // Dispatch model: a slot is released some cycles after its start, or after its claim for a marker
+  logic [SLOTS-1:0] busy_q = '0;
+  logic [SLOTS-1:0] loading_q = '0;
+  int unsigned release_q[SLOTS];
+  int unsigned slot_item_q[SLOTS];
+  logic [BLOCK_COLUMNS-1:0] loaded_q[SLOTS];
+  llr_row_t slot_rows_q[SLOTS][BLOCK_COLUMNS];
+  int unsigned fill_q = 0;
+  int unsigned claimed = 0;
+  int unsigned started = 0;
+  int unsigned framing_count = 0;
+  int unsigned config_count = 0;
+  bit copied_once = 1'b0;
+
+  logic hold = 1'b0;
+
+  assign dispatch_input_free = !busy_q[fill_q] && !hold;
+  assign dispatch_input_slot = SLOT_W'(fill_q);
+
+  function automatic int unsigned release_delay();
+    return (RELEASE_MAX == 0) ? 1 : $urandom_range(1, RELEASE_MAX);
+  endfunction
+
+  task automatic check_claim();
+    item_t item;
+    if (claimed >= items.size()) begin
+      $error("claim of an unexpected item %0d", claimed);
+      errors++;
+      return;
+    end
+    item = items[claimed];
+    if (input_dispatch_meta.marker != item.marker || input_dispatch_meta.job != JOB_W'(item.job) ||
+        input_dispatch_meta.end_of_job != item.end_of_job ||
+        input_dispatch_meta.framing_error != item.framing_error ||
+        input_dispatch_meta.config_error != item.config_error ||
+        (!item.marker && (input_dispatch_meta.info_bits != BIT_INDEX_W'(item.info_bits) ||
+         input_dispatch_meta.code != code_t'({2'(item.length), 2'(item.rate)})))) begin
+      $error("item %0d: claim %p, expected %p", claimed, input_dispatch_meta, item);
+      errors++;
+    end
+  endtask
+
+  task automatic check_start(int unsigned slot);
+    item_t item;
+    item = items[slot_item_q[slot]];
+    if (loaded_q[slot] != '1) begin
+      $error("item %0d started with rows %h loaded", slot_item_q[slot], loaded_q[slot]);
+      errors++;
+    end
+    if (input_core_start_cfg.code != code_t'({2'(item.length), 2'(item.rate)}) ||
+        input_core_start_cfg.limit != ITER_W'(item.limit) ||
+        input_core_start_cfg.early_stop != item.early_stop) begin
+      $error("item %0d: start configuration %p", slot_item_q[slot], input_core_start_cfg);
+      errors++;
+    end
+    for (int unsigned r = 0; r < BLOCK_COLUMNS; r++) begin
+      if (slot_rows_q[slot][r] != rows[item.row_base+r]) begin
+        $error("item %0d row %0d:\n got      %h\n expected %h", slot_item_q[slot], r,
+               slot_rows_q[slot][r], rows[item.row_base+r]);
+        errors++;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && regs_flush) begin
+      busy_q <= '0;
+      loading_q <= '0;
+    end
+    if (rst_n && !regs_flush) begin
+      framing_count <= framing_count + int'(input_regs_framing_error);
+      config_count  <= config_count + int'(input_regs_config_error);
+
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (busy_q[s] && !loading_q[s] && release_q[s] != 0) begin
+          release_q[s] <= release_q[s] - 1;
+          if (release_q[s] == 1) busy_q[s] <= 1'b0;
+        end
+      end
+
+      if (input_dispatch_claim) begin
+        if (busy_q[fill_q]) begin
+          $error("claim of busy slot %0d", fill_q);
+          errors++;
+        end
+        check_claim();
+        busy_q[fill_q] <= 1'b1;
+        loading_q[fill_q] <= !input_dispatch_meta.marker;
+        release_q[fill_q] <= release_delay();
+        slot_item_q[fill_q] <= claimed;
+        loaded_q[fill_q] <= '0;
+        fill_q <= (fill_q + 1) % SLOTS;
+        claimed <= claimed + 1;
+      end
+
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        if (input_core_load_valid[c]) begin
+          automatic int unsigned slot = int'(input_core_load_slot) * NUM_CORES + c;
+          if (!loading_q[slot] || loaded_q[slot][input_core_load_column]) begin
+            $error("load of column %0d into slot %0d that does not take it",
+                   input_core_load_column, slot);
+            errors++;
+          end
+          loaded_q[slot][input_core_load_column] <= 1'b1;
+          slot_rows_q[slot][input_core_load_column] <= input_core_load_row;
+        end
+        if (input_core_start_valid[c]) begin
+          automatic int unsigned slot = int'(input_core_start_slot) * NUM_CORES + c;
+          if (!loading_q[slot]) begin
+            $error("start of slot %0d that holds no codeword", slot);
+            errors++;
+          end else begin
+            check_start(slot);
+          end
+          loading_q[slot] <= 1'b0;
+          started <= started + 1;
+          copied_once <= 1'b1;
+        end
+      end
+    end
+  end
+
+  initial begin
+    repeat (TIMEOUT) @(posedge clk);
+    $fatal(1, "FAIL: no end after %0d cycles, %0d of %0d items claimed", TIMEOUT, claimed,
+           expected_items);
+  end
+
+  // Stimulus
+  task automatic run_stimulus(string path);
+    int fd;
+    int code;
+    string kind;
+    int unsigned index;
+    int unsigned fields[11];
+    int unsigned gap;
+    int unsigned last;
+    int unsigned first;
+    int unsigned job;
+    logic [IN_DATA_W-1:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      code = $fscanf(fd, "%s", kind);
+      if (code != 1) $fatal(1, "stimulus ends without its end line");
+      if (kind == "E") break;
+      if (kind == "W") begin
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d %d %d",
+            index,
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3],
+            fields[4],
+            fields[5],
+            fields[6],
+            fields[7],
+            fields[8],
+            fields[9],
+            fields[10]
+        );
+        table_q[index] = '{
+            length: length_e'(fields[0]),
+            rate: rate_e'(fields[1]),
+            limit: ITER_W'(fields[2]),
+            early_stop: fields[3][0],
+            codewords: COUNT_W'(fields[4]),
+            shorten_base: COUNT_W'(fields[5]),
+            shorten_extra: COUNT_W'(fields[6]),
+            puncture_base: COUNT_W'(fields[7]),
+            puncture_extra: COUNT_W'(fields[8]),
+            repeat_base: COUNT_W'(fields[9]),
+            repeat_extra: COUNT_W'(fields[10])
+        };
+      end else if (kind == "B") begin
+        code = $fscanf(fd, "%d %d %d %d %h", gap, last, first, job, data);
+        repeat (gap) @(negedge clk);
+        s_axis_llr_tvalid = 1'b1;
+        s_axis_llr_tdata  = data;
+        s_axis_llr_tlast  = last[0];
+        s_axis_llr_tuser  = {first[0], JOB_W'(job)};
+        // tready is sampled once it has settled after the falling edge
+        #1;
+        if (PACE && copied_once && !s_axis_llr_tready) begin
+          $error("beat not taken in the cycle it was offered");
+          errors++;
+        end
+        while (!s_axis_llr_tready) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        s_axis_llr_tvalid = 1'b0;
+        s_axis_llr_tdata  = '0;
+        s_axis_llr_tlast  = 1'b0;
+        s_axis_llr_tuser  = '0;
+      end else if (kind == "H") begin
+        code = $fscanf(fd, "%d", index);
+        while (claimed != index || loading_q != '0) @(negedge clk);
+        hold = 1'b1;
+      end else if (kind == "F") begin
+        repeat (60) @(negedge clk);
+        regs_flush = 1'b1;
+        @(negedge clk);
+        regs_flush = 1'b0;
+        hold = 1'b0;
+      end else begin
+        $fatal(1, "unknown line '%s' in %s", kind, path);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    string stimulus;
+    string expected;
+
+    if (!$value$plusargs("stimulus=%s", stimulus)) $fatal(1, "no +stimulus=");
+    if (!$value$plusargs("expected=%s", expected)) $fatal(1, "no +expected=");
+    if ($test$plusargs("trace")) begin
+      $dumpfile("tb_input.vcd");
+      $dumpvars(0, tb_input);
+    end
+    read_expected(expected);
+    for (int unsigned j = 0; j < NUM_JOBS; j++) table_q[j] = '0;
+
+    // A falling edge, so that the asynchronous reset acts before the first clock edge
+    #1 rst_n = 1'b0;
+
+    repeat (5) @(negedge clk);
+    #1;
+    if (s_axis_llr_tready) begin
+      $error("tready high in reset");
+      errors++;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    run_stimulus(stimulus);
+
+    while (claimed < expected_items || loading_q != '0) @(negedge clk);
+    repeat (20) @(negedge clk);
+
+    if (claimed != expected_items) begin
+      $error("%0d items claimed, %0d expected", claimed, expected_items);
+      errors++;
+    end
+    if (framing_count != expected_framing || config_count != expected_config) begin
+      $error("counted %0d framing and %0d configuration errors, expected %0d and %0d",
+             framing_count, config_count, expected_framing, expected_config);
+      errors++;
+    end
+    if (input_regs_open || input_regs_holding) begin
+      $error("input still open or holding at the end");
+      errors++;
+    end
+    $display("%0d items, %0d codewords copied, %0d framing and %0d configuration errors", claimed,
+             started, framing_count, config_count);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

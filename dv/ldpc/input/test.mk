@@ -1,0 +1,64 @@
+# Decoder input unit: framing, rate matching, buffer and copy against the bench's own reference
+LDPC_INPUT_BUILD := $(BUILD)/ldpc_input
+# The bench's models start from declared values and count errors with blocking updates, and the
+# units it does not instantiate leave package items and bound signals unread
+LDPC_INPUT_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+  --build-jobs 2 -Wno-PROCASSINIT -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+LDPC_INPUT_RUN := +verilator+rand+reset+2
+LDPC_INPUT_SRC := rtl/ldpc/lsd_ldpc_pkg.sv rtl/ldpc/lsd_ldpc_ram.sv rtl/ldpc/lsd_ldpc_ram_checker.sv \
+  dv/ldpc/ram/fakeregfile_32x46.sv dv/ldpc/ram/fakeregfile_64x64.sv \
+  dv/ldpc/ram/fakeregfile_128x64.sv rtl/ldpc/lsd_ldpc_rate_match.sv rtl/ldpc/lsd_ldpc_framing.sv \
+  rtl/ldpc/lsd_ldpc_input_buffer.sv rtl/ldpc/lsd_ldpc_input.sv rtl/ldpc/lsd_ldpc_regs.sv \
+  rtl/ldpc/lsd_ldpc_dispatch.sv rtl/ldpc/lsd_ldpc_output.sv rtl/ldpc/lsd_ldpc_regs_checker.sv \
+  rtl/ldpc/lsd_ldpc_dispatch_checker.sv rtl/ldpc/lsd_ldpc_output_checker.sv \
+  rtl/ldpc/lsd_ldpc_input_checker.sv rtl/ldpc/lsd_ldpc_top_bind.sv dv/ldpc/input/tb_input.sv
+LDPC_INPUT_GEN := $(PYTHON) dv/ldpc/input/gen_input_cases.py
+
+LDPC_INPUT_TESTS := ldpc_input_random ldpc_input_errors ldpc_input_flush ldpc_input_one_core \
+  ldpc_input_pace
+TESTS += $(LDPC_INPUT_TESTS)
+LDPC_TESTS += $(LDPC_INPUT_TESTS)
+
+.PHONY: $(addprefix test-,$(LDPC_INPUT_TESTS))
+
+# Builds: two cores, one core, and two cores with the acceptance check of the paced input
+$(LDPC_INPUT_BUILD)/cores2/tb: $(LDPC_INPUT_SRC)
+	mkdir -p $(LDPC_INPUT_BUILD)
+	$(VERILATOR) $(LDPC_INPUT_VFLAGS) -Mdir $(LDPC_INPUT_BUILD)/cores2 -o tb $(LDPC_LINT_VLT) \
+	  $(LDPC_INPUT_SRC) --top-module tb_input -GNUM_CORES=2
+
+$(LDPC_INPUT_BUILD)/cores1/tb: $(LDPC_INPUT_SRC)
+	mkdir -p $(LDPC_INPUT_BUILD)
+	$(VERILATOR) $(LDPC_INPUT_VFLAGS) -Mdir $(LDPC_INPUT_BUILD)/cores1 -o tb $(LDPC_LINT_VLT) \
+	  $(LDPC_INPUT_SRC) --top-module tb_input -GNUM_CORES=1
+
+$(LDPC_INPUT_BUILD)/pace/tb: $(LDPC_INPUT_SRC)
+	mkdir -p $(LDPC_INPUT_BUILD)
+	$(VERILATOR) $(LDPC_INPUT_VFLAGS) -Mdir $(LDPC_INPUT_BUILD)/pace -o tb $(LDPC_LINT_VLT) \
+	  $(LDPC_INPUT_SRC) --top-module tb_input -GNUM_CORES=2 -GPACE=1 -GRELEASE_MAX=400
+
+# $(call ldpc_input_run,name,build,generator options,seed). Tests that share a build wait on its lock.
+define ldpc_input_run
+	@dv/scripts/run_test.sh $(1) bash -c \
+	  'set -e; mkdir -p $(LDPC_INPUT_BUILD); \
+	   flock $(LDPC_INPUT_BUILD)/$(2).lock $(MAKE) --no-print-directory $(LDPC_INPUT_BUILD)/$(2)/tb; \
+	   $(LDPC_INPUT_GEN) $(3) --seed $(4) --stimulus $(LDPC_INPUT_BUILD)/$(1).stim \
+	     --expected $(LDPC_INPUT_BUILD)/$(1).exp; \
+	   $(LDPC_INPUT_BUILD)/$(2)/tb +stimulus=$(LDPC_INPUT_BUILD)/$(1).stim \
+	     +expected=$(LDPC_INPUT_BUILD)/$(1).exp +verilator+seed+$(4) $(LDPC_INPUT_RUN)'
+endef
+
+test-ldpc_input_random:
+	$(call ldpc_input_run,ldpc_input_random,cores2,--jobs 60,41)
+
+test-ldpc_input_errors:
+	$(call ldpc_input_run,ldpc_input_errors,cores2,--jobs 120 --errors,42)
+
+test-ldpc_input_flush:
+	$(call ldpc_input_run,ldpc_input_flush,cores2,--jobs 80 --errors --flush,45)
+
+test-ldpc_input_one_core:
+	$(call ldpc_input_run,ldpc_input_one_core,cores1,--jobs 60 --errors,43)
+
+test-ldpc_input_pace:
+	$(call ldpc_input_run,ldpc_input_pace,pace,--jobs 12 --plain --lengths 2 --gap 8,44)
