@@ -117,10 +117,11 @@ register               offset  access  fields
 =====================  ======  ======  ==========================================================
 ID                     0x000   RO      0x4C44_5043
 CTRL                   0x004   WO      bit 0 FLUSH, write 1 to flush
-STATUS                 0x008   RO      bit 0 a job is open on the input, bit 1 the input buffer
-                                       holds a codeword or a slot is not free, bit 2 an item is
-                                       being sent (from its first presented beat to its last
-                                       handshake)
+STATUS                 0x008   RO      bit 0 a job is open on the input (from its first beat to
+                                       its end on the input, dropped beats included), bit 1 the
+                                       input buffer holds a codeword or a slot is not free, bit 2
+                                       an item is being sent (from its first presented beat to
+                                       its last handshake)
 IRQ_STATUS             0x00C   RW1C    bit 0 job end, bit 1 criterion failed, bit 2 framing error,
                                        bit 3 configuration error
 IRQ_ENABLE             0x010   RW      bits 3 to 0, reset 0
@@ -201,7 +202,8 @@ job                                        the first beat of each such run
 =========================================  =================================================
 
 A refused job whose beats run on without tlast ends at the next beat with the first flag, which
-starts a new job, and at a FLUSH. The beats that are dropped after a missing tlast stop at a beat
+starts a new job, and at a FLUSH. When a first flag ends it, its marker carries framing_error as
+well as config_error, and COUNT_FRAMING counts one too. The beats that are dropped after a missing tlast stop at a beat
 with the first flag in the same way, and that beat starts a new job.
 
 A codeword whose criterion does not hold at its iteration limit is not an error. It is output
