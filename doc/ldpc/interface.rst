@@ -74,7 +74,7 @@ Each codeword gives its decoded bits, codeword bits 0 to k - s - 1, in ``ceil((k
 beats. Bit v is in bit ``v mod 128`` of beat ``v / 128``, and the bits after the last valid one in
 the last beat are zero. tlast is set on the codeword's last beat.
 
-A marker is a single beat with tlast, tdata zero and zero valid bits. It ends a job that could not
+A marker is a single beat with tlast, tdata zero, zero valid bits, criterion 0 and 0 iterations. It ends a job that could not
 be decoded to its end, so the consumer sees the end of every job.
 
 ================  ====  =====================================================================
@@ -198,7 +198,9 @@ a first flag inside a job                  the open job ends as if its previous 
                                            end_of_job, one count), and the beat starts a new
                                            job
 a beat without the first flag outside a    the beat is dropped; COUNT_FRAMING counts one at
-job                                        the first beat of each such run
+job                                        the first beat of each run of such beats, which
+                                           ends at a beat with tlast, at a beat with the
+                                           first flag or at FLUSH
 =========================================  =================================================
 
 A refused job whose beats run on without tlast ends at the next beat with the first flag, which
