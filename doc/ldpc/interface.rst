@@ -74,7 +74,8 @@ Each codeword gives its decoded bits, codeword bits 0 to k - s - 1, in ``ceil((k
 beats. Bit v is in bit ``v mod 128`` of beat ``v / 128``, and the bits after the last valid one in
 the last beat are zero. tlast is set on the codeword's last beat.
 
-A marker is a single beat with tlast, tdata zero, zero valid bits, criterion 0 and 0 iterations. It ends a job that could not
+A marker is a single beat with tlast, tdata zero, zero valid bits, criterion 0 and 0
+iterations. It ends a job that could not
 be decoded to its end, so the consumer sees the end of every job.
 
 ================  ====  =====================================================================
@@ -204,8 +205,13 @@ job                                        the first beat of each run of such be
 =========================================  =================================================
 
 A refused job whose beats run on without tlast ends at the next beat with the first flag, which
-starts a new job, and at a FLUSH. When a first flag ends it, its marker carries framing_error as
-well as config_error, and COUNT_FRAMING counts one too. The beats that are dropped after a missing tlast stop at a beat
+starts a new job, and at a FLUSH. When a first flag ends it, its marker carries framing_error
+as well as config_error, and COUNT_FRAMING counts one too.
+
+A run of beats outside a job includes the beat with tlast that ends it, so the next beat without
+the first flag starts a new run and counts again. The beat with the first flag that ends a run is
+not part of it, and the beats dropped inside a job (a refused job, or after a missing tlast) are
+not beats outside a job. The beats that are dropped after a missing tlast stop at a beat
 with the first flag in the same way, and that beat starts a new job.
 
 A codeword whose criterion does not hold at its iteration limit is not an error. It is output

@@ -217,11 +217,11 @@ class Decoder:
     def _take(self, beat):
         items = []
         if beat.first:
-            # A first flag ends whatever is open as if the previous beat had carried tlast
+            # A first flag ends whatever is open with a framing error, a refused job with both errors
             if self.state in (self.OPEN, self.DROPPING):
                 items.append(self._marker(framing=True))
             elif self.state == self.REFUSED:
-                items.append(self._marker(config=True))
+                items.append(self._marker(framing=True, config=True))
             self.stray = False
             self.job = beat.job
             self.entry = dict(self.table[beat.job])
@@ -236,10 +236,11 @@ class Decoder:
             return items + self._codeword_beat(beat)
 
         if self.state == self.IDLE:
+            # One count per run of beats outside a job, and tlast ends the run
             if not self.stray:
                 self.counters["framing"] += 1
                 self.irq_status |= IRQ_FRAMING
-            self.stray = True
+            self.stray = not beat.last
         elif self.state == self.REFUSED:
             if beat.last:
                 items.append(self._marker(config=True))
@@ -423,5 +424,7 @@ def build_case(folder, jobs, extra_entries=None, beats=None):
         beats = [beat for job in jobs for beat in job.beats]
     decoder = Decoder(entries)
     items = decoder.run(beats)
+    if decoder.state in (decoder.REFUSED, decoder.DROPPING):
+        raise ValueError("the beats end while a job's beats are dropped, before its marker and counts")
     write_case(folder, entries, beats, items, decoder.counters, decoder.irq_status)
     return decoder, items

@@ -1,16 +1,17 @@
 #!/usr/bin/env python3
 """Self-checks of the LDPC decoder's bit-true, floating-point and stream models."""
 
+import dataclasses
 import json
 import pathlib
 import sys
+import tempfile
 import time
 import traceback
 
 import numpy as np
 
 HERE = pathlib.Path(__file__).resolve().parent
-BUILD = HERE.parents[2] / "build" / "ldpc_model"
 sys.path.insert(0, str(HERE))
 import lsd_ldpc_encoder as encoder  # noqa: E402
 import lsd_ldpc_float as reference  # noqa: E402
@@ -344,13 +345,26 @@ def stream_refused():
                     {"repeat_base": 5, "repeat_extra": 1}, {"limit": 15}):
         expect(not stream.refused(dict(SMALL, **changes)), f"{changes} refused")
 
-    # A refused job without tlast ends at the next first flag
+    # A refused job without tlast ends at the next first flag, with both errors
     good = small_job(1, 210)
     beats = stray_job(3, 5, last=False) + good.beats
     decoder, items = run_stream({3: dict(SMALL, limit=0), 1: good.entry}, beats)
-    expect(summary(items) == [marker(3, config=True), codeword(1, 0), codeword(1, 1), codeword(1, 2, True)],
-           summary(items))
-    expect(decoder.counters == counters(codewords=3, config=1), decoder.counters)
+    expect(summary(items) == [marker(3, framing=True, config=True), codeword(1, 0), codeword(1, 1),
+                              codeword(1, 2, True)], summary(items))
+    expect(items[0].beats()[0].user == 0x1A0003 and items[0].beats()[0].data == 0,
+           f"marker tuser {items[0].beats()[0].user:06x}")
+    expect(items[0].last_input_beat == 5, f"marker after beat {items[0].last_input_beat}")
+    expect(decoder.counters == counters(codewords=3, framing=1, config=1), decoder.counters)
+    expect(decoder.irq_status == stream.IRQ_JOB_END | stream.IRQ_FRAMING | stream.IRQ_CONFIG,
+           decoder.irq_status)
+
+    # Ended by the first flag of another refused job, which ends on its own tlast
+    beats = stray_job(3, 4, last=False) + stray_job(0, 2)
+    decoder, items = run_stream({3: dict(SMALL, limit=0), 0: dict(SMALL, codewords=0)}, beats)
+    expect(summary(items) == [marker(3, framing=True, config=True), marker(0, config=True)], summary(items))
+    expect([item.beats()[0].user for item in items] == [0x1A0003, 0x120000],
+           [f"{item.beats()[0].user:06x}" for item in items])
+    expect(decoder.counters == counters(framing=1, config=2), decoder.counters)
 
 
 def stray_job(job, count, last=True):
@@ -404,10 +418,17 @@ def stream_missing_tlast():
     expect(summary(items) == expected, summary(items))
     expect(decoder.counters == counters(codewords=6, framing=1), decoder.counters)
 
-    # Nothing after it: the marker waits
+    # Nothing after it: the marker waits. When the count is made is not fixed, so it is not checked
     decoder, items = run_stream({6: first.entry}, first.beats)
     expect(summary(items) == expected[:3], summary(items))
-    expect(decoder.state == decoder.DROPPING and decoder.counters == counters(codewords=3), "open drop")
+    expect(decoder.state == decoder.DROPPING and decoder.counters["codewords"] == 3, "open drop")
+
+    # Beats after the tlast that ends the drop are outside a job
+    tail = stream.stray_beats(4, job=6)
+    tail[1].last = True
+    decoder, items = run_stream({6: first.entry, 7: second.entry}, first.beats + tail + second.beats)
+    expect(summary(items) == expected, summary(items))
+    expect(decoder.counters == counters(codewords=6, framing=2), decoder.counters)
 
 
 @check
@@ -427,6 +448,8 @@ def stream_first_inside():
 def stream_outside():
     first = small_job(10, 250)
     second = small_job(11, 251)
+
+    # Runs: lone (3 beats), between[0:2] ended by tlast, between[2] ended by a first flag
     lone = stream.stray_beats(3, job=10)
     between = stream.stray_beats(3, job=11)
     between[1].last = True
@@ -434,8 +457,35 @@ def stream_outside():
     decoder, items = run_stream({10: first.entry, 11: second.entry}, beats)
     expect(summary(items) == [codeword(10, 0), codeword(10, 1), codeword(10, 2, True), codeword(11, 0),
                               codeword(11, 1), codeword(11, 2, True)], summary(items))
-    expect(decoder.counters == counters(codewords=6, framing=2), decoder.counters)
+    expect(decoder.counters == counters(codewords=6, framing=3), decoder.counters)
     expect(decoder.irq_status == stream.IRQ_JOB_END | stream.IRQ_FRAMING, decoder.irq_status)
+
+    # Every beat with tlast ends its run, so four such beats are four runs
+    beats = stream.stray_beats(4, job=10)
+    for beat in beats:
+        beat.last = True
+    decoder, items = run_stream({}, beats)
+    expect(items == [] and decoder.counters == counters(framing=4), decoder.counters)
+
+    # A run ended by tlast just before a job, then a run after the job's own tlast
+    before = stream.stray_beats(2, job=10)
+    before[-1].last = True
+    after = stream.stray_beats(3, job=10)
+    beats = before + first.beats + after
+    decoder, items = run_stream({10: first.entry}, beats)
+    expect(summary(items) == [codeword(10, 0), codeword(10, 1), codeword(10, 2, True)], summary(items))
+    expect(decoder.counters == counters(codewords=3, framing=2), decoder.counters)
+
+    # Fed in pieces: a run goes on across calls until its tlast
+    decoder = stream.Decoder({})
+    pieces = [stream.stray_beats(2), stream.stray_beats(2), stream.stray_beats(1), stream.stray_beats(2)]
+    pieces[1][1].last = True
+    pieces[2][0].last = True
+    framing = []
+    for piece in pieces:
+        decoder.run(piece)
+        framing.append(decoder.counters["framing"])
+    expect(framing == [1, 1, 2, 3], framing)
 
 
 @check
@@ -465,7 +515,11 @@ def case_files():
     refused_beats = stray_job(15, 2)
     beats = first.beats + stream.stray_beats(1) + refused_beats + second.beats
     entries = {13: first.entry, 14: second.entry, 15: dict(SMALL, length=3)}
-    folder = BUILD / "case_selfcheck"
+    with tempfile.TemporaryDirectory() as folder:
+        case_files_in(pathlib.Path(folder), first, second, beats, entries)
+
+
+def case_files_in(folder, first, second, beats, entries):
     decoder, items = stream.build_case(folder, [first, second], {15: entries[15]}, beats)
 
     # Job table
@@ -508,6 +562,15 @@ def case_files():
     expect((described["code"], described["limit"], described["early_stop"], described["index"],
             described["first_output_beat"], described["output_beats"]) == (6, 3, False, 0, 4, 7), described)
     expect(described["last_input_beat"] == 35 + 1 + 2 + 38 - 1, described["last_input_beat"])
+
+    # A case may not end while beats are dropped
+    open_end = beats[:-1] + [dataclasses.replace(beats[-1], last=False)]
+    try:
+        stream.build_case(folder / "open_end", [first, second], {15: entries[15]}, open_end)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a case ending in a drop was written")
 
 
 def main(names):
