@@ -199,16 +199,16 @@ ignored.
 Cores to the dispatch and output units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=============================  =====================  ===========================================
+=============================  =====================  ======================================================
 signal                         type                   use
-=============================  =====================  ===========================================
+=============================  =====================  ======================================================
 core_dispatch_done_valid       logic per core         pulse, a slot is done
 core_dispatch_done_slot        logic per core         local slot
 core_dispatch_done_status      decode_status_t        criterion and iterations
 output_core_read_slot          logic                  local slot of the hard decision read
 output_core_read_column        logic [4:0]            block column
-core_output_read_bits          bit_row_t per core     the row, in the cycle after the read
-=============================  =====================  ===========================================
+core_output_read_bits          bit_rows_t per core    rows column to column + 4, in the cycle after the read
+=============================  =====================  ======================================================
 
 The hard decisions of a slot are stable from its done report until the next row is loaded into
 it.

@@ -31,10 +31,10 @@ module lsd_ldpc_app_mem
     // Stage 6
     output logic update_changed,
 
-    // Hard decision read, data in the next cycle
-    input  logic                    bits_slot,
-    input  logic     [COLUMN_W-1:0] bits_column,
-    output bit_row_t                bits_row
+    // Hard decision read of five rows from bits_column upward, data in the next cycle
+    input  logic                     bits_slot,
+    input  logic      [COLUMN_W-1:0] bits_column,
+    output bit_rows_t                bits_row
 );
 
   app_row_t load_app_row;
@@ -45,10 +45,10 @@ module lsd_ldpc_app_mem
 
   bit_row_t [SLOTS_PER_CORE-1:0][BLOCK_COLUMNS-1:0] hard_q;
   bit_row_t update_old_bits;
-  bit_row_t bits_next;
+  bit_rows_t bits_next;
   bit_row_t change;
   bit_row_t change_q;
-  bit_row_t bits_q;
+  bit_rows_t bits_q;
 
   // Load row, sign-extended
   always_comb begin
@@ -107,7 +107,8 @@ module lsd_ldpc_app_mem
 
   assign read_row = slot_read_row[read_slot_q];
 
-  // Hard decision rows read, with one compare per row so that columns 24 to 31 read zero
+  // Hard decision rows read, with one compare per stored row so that columns 24 to 31 read zero,
+  // and so do the rows of a read past column 23
   always_comb begin
     update_old_bits = '0;
     bits_next = '0;
@@ -116,8 +117,10 @@ module lsd_ldpc_app_mem
         if (update_slot == 1'(s) && update_column == COLUMN_W'(c)) begin
           update_old_bits = hard_q[s][c];
         end
-        if (bits_slot == 1'(s) && bits_column == COLUMN_W'(c)) begin
-          bits_next = hard_q[s][c];
+        for (int unsigned r = 0; r < BITS_READ_ROWS; r++) begin
+          if (c + r < BLOCK_COLUMNS && bits_slot == 1'(s) && bits_column == COLUMN_W'(c)) begin
+            bits_next[r] = hard_q[s][c+r];
+          end
         end
       end
     end

@@ -29,9 +29,9 @@ module lsd_ldpc_datapath
     input llr_row_t                core_datapath_load_row,
 
     // Hard decision read
-    input  logic                    core_datapath_bits_slot,
-    input  logic     [COLUMN_W-1:0] core_datapath_bits_column,
-    output bit_row_t                datapath_core_bits
+    input  logic                     core_datapath_bits_slot,
+    input  logic      [COLUMN_W-1:0] core_datapath_bits_column,
+    output bit_rows_t                datapath_core_bits
 );
 
   localparam int unsigned Q_FIFO_DEPTH = 128;

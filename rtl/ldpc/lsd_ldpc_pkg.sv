@@ -171,6 +171,10 @@ package lsd_ldpc_pkg;
   localparam int unsigned IN_USER_W = $bits(in_user_t);
   localparam int unsigned OUT_USER_W = $bits(out_user_t);
 
+  // Rows of one hard decision read, from the read column upward
+  localparam int unsigned BITS_READ_ROWS = 5;
+  typedef bit_row_t [BITS_READ_ROWS-1:0] bit_rows_t;
+
   // Code dimensions
   function automatic int unsigned code_z(code_t code);
     case (code.length)

@@ -76,7 +76,7 @@ module lsd_ldpc_top
   decode_status_t [NUM_CORES-1:0] core_dispatch_done_status;
   logic output_core_read_slot;
   logic [COLUMN_W-1:0] output_core_read_column;
-  bit_row_t [NUM_CORES-1:0][0:0] core_output_read_bits;
+  bit_rows_t [NUM_CORES-1:0] core_output_read_bits;
 
   // Output side
   logic dispatch_output_valid;
@@ -185,12 +185,13 @@ module lsd_ldpc_top
         .core_dispatch_done_status(core_dispatch_done_status[c]),
         .output_core_read_slot    (output_core_read_slot),
         .output_core_read_column  (output_core_read_column),
-        .core_output_read_bits    (core_output_read_bits[c][0])
+        .core_output_read_bits    (core_output_read_bits[c])
     );
   end
 
   lsd_ldpc_output #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .READ_ROWS(BITS_READ_ROWS)
   ) u_output (
       .clk                       (clk),
       .rst_n                     (rst_n),

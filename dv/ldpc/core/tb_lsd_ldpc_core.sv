@@ -22,7 +22,10 @@ module tb_lsd_ldpc_core;
   decode_status_t done_status;
   logic read_slot = 1'b0;
   logic [COLUMN_W-1:0] read_column = '0;
-  bit_row_t read_bits;
+  // Only the row of the read column is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  bit_rows_t read_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lsd_ldpc_core dut (
       .clk(clk),
@@ -252,14 +255,14 @@ module tb_lsd_ldpc_core;
       c = codewords[pending_read_id];
       reads_checked++;
       for (int lane = 0; lane < c.z; lane++) begin
-        if (read_bits[lane] !== c.bits[pending_read_column][lane]) begin
+        if (read_bits[0][lane] !== c.bits[pending_read_column][lane]) begin
           fail(pending_read_id, $sformatf(
                "bit %0d (column %0d lane %0d) = %0d",
                c.z * pending_read_column + lane,
                pending_read_column,
                lane,
                c.bits[pending_read_column][lane]
-               ), $sformatf("%0d", read_bits[lane]));
+               ), $sformatf("%0d", read_bits[0][lane]));
           break;
         end
       end

@@ -22,7 +22,10 @@ module tb_app_mem #(
   logic update_changed;
   logic bits_slot;
   logic [COLUMN_W-1:0] bits_column;
-  bit_row_t bits_row;
+  // Only the row of the read column is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  bit_rows_t bits_row;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lsd_ldpc_app_mem dut (
       .clk           (clk),
@@ -101,7 +104,7 @@ module tb_app_mem #(
       end
       if (expect_bits) begin
         bit_reads++;
-        if (bits_row !== bits_expected) begin
+        if (bits_row[0] !== bits_expected) begin
           if (errors < 10) $display("%0t: hard decision row differs", $time);
           errors++;
         end

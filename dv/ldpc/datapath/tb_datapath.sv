@@ -18,7 +18,10 @@ module tb_datapath;
   llr_row_t core_datapath_load_row;
   logic core_datapath_bits_slot;
   logic [COLUMN_W-1:0] core_datapath_bits_column;
-  bit_row_t datapath_core_bits;
+  // Only the row of the read column is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  bit_rows_t datapath_core_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lsd_ldpc_datapath dut (
       .clk                      (clk),
@@ -96,7 +99,7 @@ module tb_datapath;
       // Outputs of this cycle
       if (bits_due) begin
         bit_rows++;
-        if (datapath_core_bits !== bits_expected) begin
+        if (datapath_core_bits[0] !== bits_expected) begin
           if (errors < 10) $display("cycle %0d: hard decisions differ from the model", cycle);
           errors++;
         end

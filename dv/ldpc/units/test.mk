@@ -17,7 +17,7 @@ LDPC_UNITS_CORES := 1 2 3 4
 # Slower builds take the two shipped core counts and the largest
 LDPC_UNITS_FEW_CORES := 1 2 4
 # Rows a hard decision read of the core returns, as the top builds the output unit
-LDPC_UNITS_READ_ROWS := 1
+LDPC_UNITS_READ_ROWS := 5
 
 LDPC_UNITS_TESTS := ldpc_units_lint ldpc_units_header ldpc_units_regs ldpc_units_dispatch \
   ldpc_units_output ldpc_units_output_timing ldpc_units_output_wide
