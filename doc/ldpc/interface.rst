@@ -65,7 +65,9 @@ For example, a 1,944-bit job with no shortening, puncturing or repetition takes 
 codeword, and the last beat of each codeword holds 24 LLRs and 8 ignored lanes.
 
 s_axis_llr_tready is low while both halves of the input buffer hold codewords that have not yet
-been copied into a slot, in the cycle after a FLUSH request, and in reset.
+been copied into a slot, while six or more complete codewords and markers wait for their slots
+(the input unit queues eight, and one beat can add three), in the cycle after a FLUSH request, and
+in reset.
 
 Output stream
 -------------

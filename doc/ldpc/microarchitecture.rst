@@ -158,18 +158,25 @@ Latency bound
 ~~~~~~~~~~~~~
 
 The input unit has the codeword in its buffer, ready for the copy, at most ``C_in = 8`` cycles
-after the handshake of its last beat. The copy takes 24 cycles and the start one more. The output
-unit presents the first beat of an item at most ``C_out = 4`` cycles after the item is done and
-the previous item's last beat was taken, and then one beat a cycle while tready is high. With
+after the handshake of its last beat. Complete codewords and markers then wait in an item queue of
+eight entries until their slot is free. The copy takes 24 cycles and the start one more. The
+output unit presents the first beat of an item at most ``C_out = 4`` cycles after the item is done
+and the previous item's last beat was taken, and then one beat a cycle while tready is high. With
 m_axis_bits_tready high, the latency of codeword c is at most
 
-``L_bound(c) = C_in + 75 + T_prev + T_max(c) + 2 * S * (B_max + C_out)``
+``L_bound(c) = C_in + 75 + T_prev + T_own + (S + 10) * (B_max + C_out)``
 
-where ``T_max(c)`` is for the codeword's own code, limit and early-termination setting, ``T_prev``
-is the largest ``T_max`` of the S items taken from the input before it (0 for a marker), and
-``B_max = 13`` is the largest number of beats of a codeword. The bound follows from the rotation:
-the slot of codeword c held item c - S, which was copied before codeword c's first beat was taken
-because the buffer held at most one other codeword.
+where ``T_own`` is the larger ``T_max`` of codeword c and of the codeword taken from the input
+before it, ``T_prev`` is the largest ``T_max`` of the ``S + 8`` items taken before codeword c (0
+for a marker), each for its own code, limit and early-termination setting, and ``B_max = 13`` is
+the largest number of beats of a codeword.
+
+The bound follows from what can be ahead of codeword c when its last beat is taken. The items not
+yet output then sit in the slots (at most S, each copied already, so done within ``25 + T_prev``
+cycles), in the item queue (markers and at most one other codeword) or in the buffer. They leave
+in order, each in at most ``B_max + C_out`` cycles once done. The codeword before c and codeword
+c itself are copied one after the other as their slots free up, and take at most ``T_own`` to
+decode.
 
 Unit ports
 ----------
