@@ -1,0 +1,181 @@
+// Port rules of the decoder top: reset, input buffer, items in flight and output order
+// Only FLUSH, the first flag and the job, count and marker fields of the buses are read
+/* verilator lint_off UNUSEDSIGNAL */
+module lsd_ldpc_port_checker #(
+    parameter int unsigned NUM_CORES = 2,
+    // Longest time tready may stay low while a slot or a buffer half is free: the copy of one
+    // codeword (C_in, 24 rows and the start) with margin for the claim
+    parameter int LOW_LIMIT = 48
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [11:0] paddr,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] pwdata,
+    input logic        pready,
+    input logic        s_axis_llr_tvalid,
+    input logic        s_axis_llr_tready,
+    input logic [ 4:0] s_axis_llr_tuser,
+    input logic        m_axis_bits_tvalid,
+    input logic        m_axis_bits_tready,
+    input logic        m_axis_bits_tlast,
+    input logic [23:0] m_axis_bits_tuser,
+    input logic        irq,
+    // Items the presented input beat completes, from the testbench: count in bits 1:0, then
+    // {marker, job} of each
+    input logic [11:0] input_side
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int Slots = 2 * NUM_CORES;
+  localparam logic [11:0] RegCtrl = 12'h004;
+
+  // Items taken at the input and not yet left, in order, as {marker, job}
+  logic [4:0] in_flight[$];
+  int held_codewords;
+  int low_cycles;
+  int errors = 0;
+  bit after_reset;
+  bit after_flush;
+  bit dropping;
+  bit packet_open;
+
+  longint cycle = 0;
+  int refused_beats = 0;
+  longint first_refused = 0;
+
+  function automatic void report();
+    if (refused_beats > 0)
+      $display(
+          "FAIL %m: %0d input beats refused with fewer than two codewords held, the first in cycle %0d",
+          refused_beats,
+          first_refused
+      );
+  endfunction
+
+  function automatic void error(input string message);
+    errors++;
+    if (errors <= 10) $display("FAIL %m: %s in cycle %0d", message, cycle);
+  endfunction
+
+  // Reset: no port takes or offers a transfer
+  always @(posedge clk) begin
+    if (!rst_n && (s_axis_llr_tready || m_axis_bits_tvalid || pready || irq))
+      error("tready, tvalid, pready or irq high in reset");
+  end
+
+  always @(negedge rst_n) begin
+    #10ps;
+    if (!rst_n && (s_axis_llr_tready !== 1'b0 || m_axis_bits_tvalid !== 1'b0 || pready !== 1'b0
+                   || irq !== 1'b0))
+      error("tready, tvalid, pready or irq not low as reset falls");
+  end
+
+  // The checker keeps its own state with blocking updates, sampled at every clock edge
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycle = rst_n ? cycle + 1 : -1;
+      if (!rst_n) begin
+        in_flight.delete();
+        held_codewords = 0;
+        low_cycles = 0;
+        after_reset = 1;
+        after_flush = 0;
+        dropping = 0;
+        packet_open = 0;
+      end else begin
+        logic flush_request;
+        logic output_taken;
+        flush_request = psel && penable && pready && pwrite && paddr == RegCtrl && pwdata[0];
+
+        // Input buffer: an offered beat waits only while two codewords wait for the copy, in the
+        // cycle after a flush and in reset. The first edge after reset still sees the reset
+        // values.
+        if (s_axis_llr_tvalid && !s_axis_llr_tready && !after_reset && !after_flush) begin
+          if (held_codewords < 2) begin
+            refused_beats++;
+            if (refused_beats == 1) first_refused = cycle;
+            if (refused_beats <= 5)
+              error($sformatf("input beat refused with %0d codewords and %0d markers held",
+                              held_codewords, in_flight.size() - held_codewords));
+          end
+          if (in_flight.size() <= Slots + 1) low_cycles++;
+          else low_cycles = 0;
+          if (low_cycles == LOW_LIMIT + 1)
+            error($sformatf(
+                  "input beat waited %0d cycles while a slot or buffer half is free", low_cycles));
+        end else begin
+          low_cycles = 0;
+        end
+        if (after_flush && s_axis_llr_tready)
+          error("s_axis_llr_tready high in the cycle after FLUSH");
+        after_reset = 0;
+        after_flush = 0;
+
+        // Items completed at the input, except beats dropped after a flush
+        if (s_axis_llr_tvalid && s_axis_llr_tready) begin
+          if (s_axis_llr_tuser[4]) dropping = 0;
+          if (!dropping) begin
+            for (int i = 0; i < int'(input_side[1:0]); i++) begin
+              logic [4:0] item;
+              item = input_side[2+5*i+:5];
+              in_flight.push_back(item);
+              if (!item[4]) held_codewords++;
+            end
+          end
+        end
+        if (held_codewords > Slots + 2)
+          error(
+              $sformatf(
+              "%0d codewords held, more than %0d slots and two buffer halves", held_codewords, Slots
+              ));
+
+        // Output order: each item of the input's order, its job and kind
+        output_taken = m_axis_bits_tvalid && m_axis_bits_tready;
+        if (m_axis_bits_tvalid && in_flight.size() == 0)
+          error("m_axis_bits_tvalid with no item taken at the input");
+        else if (output_taken && m_axis_bits_tlast) begin
+          logic [4:0] item;
+          item = in_flight.pop_front();
+          if (m_axis_bits_tuser[3:0] != item[3:0])
+            error($sformatf(
+                  "item of job %0d left where job %0d was next", m_axis_bits_tuser[3:0], item[3:0]
+                  ));
+          if ((m_axis_bits_tuser[11:4] == 0) != item[4])
+            error($sformatf(
+                  "%s left where a %s was next",
+                  item[4] ? "codeword" : "marker",
+                  item[4] ? "marker" : "codeword"
+                  ));
+          if (!item[4]) held_codewords--;
+        end
+        if (output_taken) packet_open = !m_axis_bits_tlast;
+
+        // FLUSH keeps only an item whose output has started
+        if (flush_request) begin
+          bit keep;
+          keep = packet_open || (m_axis_bits_tvalid && !(output_taken && m_axis_bits_tlast));
+          while (in_flight.size() > (keep ? 1 : 0)) void'(in_flight.pop_back());
+          held_codewords = (in_flight.size() == 1 && !in_flight[0][4]) ? 1 : 0;
+          after_flush = 1;
+          dropping = 1;
+        end
+      end
+    end
+  end
+
+  // Unknown values on the block's outputs
+  property outputs_known;
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        {s_axis_llr_tready, m_axis_bits_tvalid, irq, pready}
+    );
+  endproperty
+
+  assert_outputs_known :
+  assert property (outputs_known)
+  else $error("%m: unknown tready, tvalid, irq or pready");
+
+endmodule
