@@ -8,8 +8,9 @@ LDPC_BUILD := $(BUILD)/ldpc
 LDPC_TESTS :=
 
 include $(sort $(wildcard dv/ldpc/*/test.mk))
+include dv/ldpc/formal/formal.mk
 
-.PHONY: ldpc-lint ldpc-test
+.PHONY: ldpc-lint ldpc-test ldpc-mutants-regression
 
 # Each shipped build, with our models of the register file macros in place of the macros
 LDPC_LINT_SOURCES = -f $(LDPC_RTL_F) -f $(LDPC_RAM_MODELS_F)
@@ -26,3 +27,11 @@ ldpc-test:
 	@rm -rf $(addprefix $(BUILD)/results/,$(LDPC_TESTS))
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(LDPC_TESTS)); \
 	  $(PYTHON) dv/scripts/summary.py $(BUILD)/results $(LDPC_TESTS)
+
+# The decoder's mutant entries alone, a stage of their own in the continuous integration
+LDPC_MUTANT_ENTRIES = $(filter ldpc_mutants_%,$(LDPC_TESTS))
+
+ldpc-mutants-regression:
+	@rm -rf $(addprefix $(BUILD)/results/,$(LDPC_MUTANT_ENTRIES))
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(LDPC_MUTANT_ENTRIES)); \
+	  $(PYTHON) dv/scripts/summary.py $(BUILD)/results $(LDPC_MUTANT_ENTRIES)
