@@ -56,7 +56,7 @@ coverage:
 # Every test but the mutant runs, once: the simulation tests as in the coverage run and the others
 # in this tree, all in one parallel make. Results and logs of both go to build/results and
 # build/logs, and make coverage-report then gives the figures without building again.
-CI_TESTS = $(filter-out mutants_%,$(TESTS))
+CI_TESTS = $(filter-out mutants_% ldpc_mutants_%,$(TESTS))
 
 ci-tests:
 	@rm -rf $(BUILD)/results
