@@ -49,7 +49,7 @@ module lsd_ldpc_port_checker #(
   function automatic void report();
     if (refused_beats > 0)
       $display(
-          "FAIL %m: %0d input beats refused with fewer than two codewords held, the first in cycle %0d",
+          "FAIL %m: %0d input beats refused with fewer than six items and two codewords held, the first in cycle %0d",
           refused_beats,
           first_refused
       );
@@ -91,11 +91,12 @@ module lsd_ldpc_port_checker #(
         logic output_taken;
         flush_request = psel && penable && pready && pwrite && paddr == RegCtrl && pwdata[0];
 
-        // Input buffer: an offered beat waits only while two codewords wait for the copy, in the
-        // cycle after a flush and in reset. The first edge after reset still sees the reset
-        // values.
+        // Input buffer: a refused beat is flagged when fewer than six items and fewer than two
+        // codewords are held (taken from the input, last beat not yet output), except at the
+        // first edge after reset and in the cycle after FLUSH. With more held, six items may wait
+        // for their slots or two codewords fill both buffer halves, which the checker cannot see.
         if (s_axis_llr_tvalid && !s_axis_llr_tready && !after_reset && !after_flush) begin
-          if (held_codewords < 2) begin
+          if (in_flight.size() < 6 && held_codewords < 2) begin
             refused_beats++;
             if (refused_beats == 1) first_refused = cycle;
             if (refused_beats <= 5)

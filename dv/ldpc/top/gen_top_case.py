@@ -101,18 +101,27 @@ def load_t_max(cache):
 
 
 def latency_bounds(items, t_max):
-    """L_bound of every codeword for 1 to MAX_CORES cores, 0 for markers."""
+    """L_bound of every codeword for 1 to MAX_CORES cores, 0 for markers.
+
+    C_in + 75 + T_prev + T_own + (S + 10) * (B_max + C_out), over the items in the order they
+    were taken from the input: T_prev is the largest T_max of the S + 8 items before the codeword,
+    T_own the larger of its own and that of the codeword before it.
+    """
     own = [0 if item.marker else t_max[item.code, item.early_stop][item.limit - 1] for item in items]
     bounds = []
+    before = 0
     for number, item in enumerate(items):
+        if item.marker:
+            bounds.append([0] * MAX_CORES)
+            continue
+        own_time = max(own[number], before)
+        before = own[number]
         row = []
         for cores in range(1, MAX_CORES + 1):
             slots = 2 * cores
-            if item.marker:
-                row.append(0)
-                continue
-            previous = max(own[max(0, number - slots):number], default=0)
-            row.append(C_IN + COPY_AND_START + previous + own[number] + 2 * slots * (B_MAX + C_OUT))
+            previous = max(own[max(0, number - slots - 8):number], default=0)
+            row.append(C_IN + COPY_AND_START + previous + own_time
+                       + (slots + 10) * (B_MAX + C_OUT))
         bounds.append(row)
     return bounds
 
@@ -164,7 +173,7 @@ def job_beats(job, rng, seed):
         fill_ignored_lanes(beats, entry, rng)
     before = stream.stray_beats(job.get("stray_before", 0), job=index, seed=seed + 1)
     after = stream.stray_beats(job.get("stray_after", 0), job=index, seed=seed + 2)
-    # One beat in the middle of each stray run carries tlast
+    # A tlast in the middle of each stray run ends it, and the beats after it start a new run
     for run in (before, after):
         if run and job.get("stray_tlast"):
             run[len(run) // 2].last = True
