@@ -363,10 +363,6 @@ module lsd_qr_step
   logic signed [   MISC_Y_W-1:0] misc_y;
   logic signed [        A_W-1:0] misc_u;
   logic signed [    SCALE_W-1:0] misc_v;
-  logic signed [   MISC_X_W-1:0] misc_x_q;
-  logic signed [   MISC_Y_W-1:0] misc_y_q;
-  logic signed [        A_W-1:0] misc_u_q;
-  logic signed [    SCALE_W-1:0] misc_v_q;
   logic signed [MISC_PROD_W-1:0] misc_xy_q;
   // The last step has no scaled entries of remaining columns for this product
   /* verilator lint_off UNUSEDSIGNAL */
@@ -400,21 +396,32 @@ module lsd_qr_step
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (misc_op_next != MISC_IDLE) begin
-      misc_x_q <= misc_x;
-      misc_y_q <= misc_y;
-      misc_u_q <= misc_u;
-      misc_v_q <= misc_v;
-    end
-  end
+  // Split like the lane multipliers, with the partial products registered in the operand stage
+  lsd_qr_mul #(
+      .X_W   (MISC_X_W),
+      .Y_W   (MISC_Y_W),
+      .PROD_W(MISC_PROD_W)
+  ) u_misc_xy (
+      .clk       (clk),
+      .operand_en(misc_op_next != MISC_IDLE),
+      .x         (misc_x),
+      .y         (misc_y),
+      .product_en(misc_op != MISC_IDLE),
+      .product_q (misc_xy_q)
+  );
 
-  always_ff @(posedge clk) begin
-    if (misc_op != MISC_IDLE) begin
-      misc_xy_q <= MISC_PROD_W'(misc_x_q) * MISC_PROD_W'(misc_y_q);
-      misc_uv_q <= PROD_W'(misc_u_q) * PROD_W'(misc_v_q);
-    end
-  end
+  lsd_qr_mul #(
+      .X_W   (A_W),
+      .Y_W   (SCALE_W),
+      .PROD_W(PROD_W)
+  ) u_misc_uv (
+      .clk       (clk),
+      .operand_en(misc_op_next != MISC_IDLE),
+      .x         (misc_u),
+      .y         (misc_v),
+      .product_en(misc_op != MISC_IDLE),
+      .product_q (misc_uv_q)
+  );
 
   // R_kk = sat(sqrt14(n, w, s), 20) and its scaled value
   always_ff @(posedge clk) begin
