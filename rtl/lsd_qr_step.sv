@@ -396,11 +396,13 @@ module lsd_qr_step
     endcase
   end
 
-  // Split like the lane multipliers, with the partial products registered in the operand stage
+  // Split like the lane multipliers. The product of the norm is 52 bits wide, so the operand
+  // stage also takes two carry-save levels off its adder tree.
   lsd_qr_mul #(
-      .X_W   (MISC_X_W),
-      .Y_W   (MISC_Y_W),
-      .PROD_W(MISC_PROD_W)
+      .X_W        (MISC_X_W),
+      .Y_W        (MISC_Y_W),
+      .PROD_W     (MISC_PROD_W),
+      .SAVE_LEVELS(2)
   ) u_misc_xy (
       .clk       (clk),
       .operand_en(misc_op_next != MISC_IDLE),
