@@ -12,9 +12,9 @@ EQUIV_PHYSICAL := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
   DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
   DECAPx10_ASAP7_75t_R
 
-EQUIV_UNITS := lsd_top_1 lsd_core lsd_qr lsd_backend lsd_dispatch
+EQUIV_UNITS := lsd_top_1_units lsd_core lsd_qr lsd_backend lsd_dispatch
 
-.PHONY: equiv $(addprefix equiv-,$(EQUIV_UNITS))
+.PHONY: equiv equiv-lsd_top_1 $(addprefix equiv-,$(EQUIV_UNITS))
 
 # Inputs of one layout: $(call equiv_inputs,name,top,synthesis target). Synthesis runs again
 # unless its netlist is the one the layout started from, so the stages fit the RTL of this tree.
@@ -67,6 +67,21 @@ define equiv_check
 	@echo "equivalence $(1): $$(cat $(1)/result)"
 endef
 
+# The result of a layout proved in named jobs, PASS only if each of them left a PASS:
+# $(call equiv_result_of,name,jobs)
+define equiv_result_of
+	@for job in $(2); do cat $(EQUIV_DIR)/$(1)/$$job/result 2>/dev/null || echo "FAIL no result"; \
+	  done | sort -u | { read first; read second; test "$$first" = PASS -a -z "$$second"; } \
+	  && echo PASS > $(EQUIV_DIR)/$(1)/result || echo FAIL > $(EQUIV_DIR)/$(1)/result
+	@for job in $(2); do echo "$$job: $$(cat $(EQUIV_DIR)/$(1)/$$job/result 2>/dev/null || echo 'FAIL no result')" \
+	  "($$(cat $(EQUIV_DIR)/$(1)/$$job/runtime.txt 2>/dev/null || echo 'not run'))"; done \
+	  | tee $(EQUIV_DIR)/$(1)/jobs.txt
+	@cat $(addprefix $(EQUIV_DIR)/$(1)/,$(addsuffix /runtime.txt,$(2))) 2>/dev/null \
+	  | awk '{ s += $$2 } END { print "wall", s, "s" }' > $(EQUIV_DIR)/$(1)/runtime.txt
+	@echo "equivalence $(1): $$(cat $(EQUIV_DIR)/$(1)/result)"
+	@test "$$(cat $(EQUIV_DIR)/$(1)/result)" = PASS
+endef
+
 # The unit's result, PASS only if every job of it passed
 define equiv_result
 	@cat $(EQUIV_DIR)/$(1)/*/result 2>/dev/null | sort -u | \
@@ -98,6 +113,45 @@ endef
 
 equiv-lsd_top_1:
 	$(call equiv_split,lsd_top_1,lsd_top,NUM_CORES=1,synth-top-1)
+
+# The reduced top with its units kept whole by synthesis (synth-top-1-units). The routed netlist
+# is proved against the synthesized one with registers paired, every unit of the synthesized
+# netlist against its RTL, and lsd_top's own logic with every unit a black box on both sides.
+# Each job has the budget EQUIV_WALL.
+EQUIV_SPLIT_RUN := lsd_top_1_units
+EQUIV_SPLIT_NETLIST = $(EQUIV_LAYOUTS)/$(EQUIV_SPLIT_RUN)/base/1_2_yosys.v
+EQUIV_SPLIT_JOBS := layout $(SYNTH_UNITS) lsd_top
+EQUIV_PARAMS.lsd_regs := NUM_CORES=1
+EQUIV_PARAMS.lsd_dispatch := NUM_CORES=1
+EQUIV_PARAMS.lsd_advance_tree := NUM_CORES=1
+EQUIV_PARAMS.lsd_top := NUM_CORES=1
+
+.PHONY: $(addprefix equiv-part-,$(SYNTH_UNITS) lsd_top)
+
+$(addprefix equiv-part-,$(SYNTH_UNITS)): equiv-part-%:
+	$(call equiv_rtl_job,$(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/$*,$*,$(EQUIV_PARAMS.$*),$(EQUIV_SPLIT_NETLIST),$(EQUIV_WALL),$(EQUIV_SPLIT_RUN))
+
+equiv-part-lsd_top:
+	@mkdir -p $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in
+	$(PYTHON) tools/netlist_drop.py $(EQUIV_SPLIT_NETLIST) \
+	  $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in/netlist.v --drop $(SYNTH_UNITS)
+	cp -r $(SYNTH_DIR)/$(EQUIV_SPLIT_RUN)/stages $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in/stages
+	$(GATESYN) ref --top lsd_top $(addprefix -G ,$(EQUIV_PARAMS.lsd_top)) \
+	  $(addprefix --blackbox ,$(SYNTH_UNITS)) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	  -o $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in/ref.v \
+	  --findings $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in/findings.txt -f $(RTL_F) \
+	  > $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/ref.log 2>&1
+	$(PYTHON) tools/equiv_job.py --folder $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top \
+	  --netlist in/netlist.v --top lsd_top --libs $(abspath $(SYNTH_LIBS)) \
+	  --physical $(EQUIV_PHYSICAL) --threads $(EQUIV_THREADS) --wall $(EQUIV_WALL) \
+	  | tee $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/physical.txt
+	$(call equiv_check,$(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top)
+
+equiv-lsd_top_1_units:
+	$(call equiv_inputs,lsd_top_1_units,lsd_top,synth-top-1-units)
+	$(call equiv_layout_job,$(EQUIV_DIR)/lsd_top_1_units/layout,lsd_top,$(EQUIV_SPLIT_NETLIST),$(EQUIV_LAYOUTS)/lsd_top_1_units/base/6_final.v)
+	-@$(MAKE) --no-print-directory -k $(addprefix equiv-part-,$(SYNTH_UNITS) lsd_top)
+	$(call equiv_result_of,lsd_top_1_units,$(EQUIV_SPLIT_JOBS))
 
 equiv-lsd_core:
 	$(call equiv_unit,lsd_core,lsd_core,,synth-core)

@@ -4,10 +4,11 @@ PNR_THREADS ?= 4
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 
-.PHONY: pnr pnr-top pnr-top-1 pnr-core pnr-qr pnr-backend pnr-dispatch pnr-units pnr-summary
+.PHONY: pnr pnr-top pnr-top-1 pnr-top-1-units pnr-core pnr-qr pnr-backend pnr-dispatch pnr-units pnr-summary
 
-# The release set: the reduced top and the four units
-PNR_RUNS ?= lsd_top_1 lsd_core lsd_qr lsd_backend lsd_dispatch
+# The release set: the reduced top, synthesized with its units kept whole so that it can be
+# proved unit by unit, and the four units
+PNR_RUNS ?= lsd_top_1_units lsd_core lsd_qr lsd_backend lsd_dispatch
 
 # One layout: $(call pnr_run,name,top)
 define pnr_run
@@ -33,6 +34,9 @@ pnr-top: $(call pnr_synth,synth)
 pnr-top-1: $(call pnr_synth,synth-top-1)
 	$(call pnr_run,lsd_top_1,lsd_top)
 
+pnr-top-1-units: $(call pnr_synth,synth-top-1-units)
+	$(call pnr_run,lsd_top_1_units,lsd_top)
+
 pnr-core: $(call pnr_synth,synth-core)
 	$(call pnr_run,lsd_core,lsd_core)
 
@@ -49,7 +53,7 @@ pnr-units: pnr-core pnr-qr pnr-backend pnr-dispatch
 
 # Every layout runs even if one fails, and the table closes the target
 pnr:
-	@status=0; $(MAKE) --no-print-directory -k pnr-top-1 pnr-units || status=1; \
+	@status=0; $(MAKE) --no-print-directory -k pnr-top-1-units pnr-units || status=1; \
 	  $(MAKE) --no-print-directory pnr-summary || status=1; exit $$status
 
 pnr-summary:

@@ -14,6 +14,7 @@ array set opt {
     effort   medium
     paths    20
     stages   {}
+    keep     {}
 }
 foreach word $argv {
     if {![regexp {^([a-z_]+)=(.*)$} $word -> key value] || ![info exists opt($key)]} {
@@ -51,6 +52,11 @@ foreach line [split [read $list] "\n"] {
     }
 }
 close $list
+
+# Units that keep their boundaries and the ports of the RTL, for an equivalence proof per unit
+if {[llength $opt(keep)] > 0} {
+    set_keep_hierarchy -in_place {*}$opt(keep)
+}
 
 set rtl_options [list -top $opt(top)]
 foreach param $opt(params) {

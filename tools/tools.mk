@@ -2,7 +2,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-.PHONY: elab synth synth-core synth-top-1 synth-top-2 synth-qr synth-backend synth-dispatch synth-reduced synth-units synth-summary synth-tree-check
+.PHONY: elab synth synth-core synth-top-1 synth-top-2 synth-top-1-units synth-qr synth-backend synth-dispatch synth-reduced synth-units synth-summary synth-tree-check
 
 # Structural checks on the whole design: no latch, loop, undriven or multiply driven net
 elab:
@@ -39,7 +39,7 @@ SYNTH_THREADS ?= 2
 SYNTH_EFFORT ?= medium
 SYNTH_DIR := $(BUILD)/syn
 
-# One run: $(call synth_run,name,top,parameters)
+# One run: $(call synth_run,name,top,parameters[,modules that keep their boundaries])
 define synth_run
 	@test -d "$(ASAP7_DIR)" || { echo "synthesis: no ASAP7 platform at '$(ASAP7_DIR)', set FLOW_HOME"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)/$(1)
@@ -47,6 +47,7 @@ define synth_run
 	  $(GATESYN) tools/synth.tcl top=$(2) out=$(SYNTH_DIR)/$(1) filelist=$(RTL_F) sdc=$(SYNTH_SDC) \
 	  libs="$(SYNTH_LIBS)" lefs="$(SYNTH_LEFS)" rc=$(SYNTH_RC) dont_use="$(SYNTH_DONT_USE)" \
 	  params="$(3)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT) stages=$(SYNTH_DIR)/$(1)/stages \
+	  keep="$(4)" \
 	  2>&1 | tee $(SYNTH_DIR)/$(1)/synth.log
 	@cat $(SYNTH_DIR)/$(1)/runtime.txt
 endef
@@ -62,6 +63,14 @@ synth-top-1:
 
 synth-top-2:
 	$(call synth_run,lsd_top_2,lsd_top,NUM_CORES=2)
+
+# The reduced top with every unit below lsd_top kept whole, so that its netlist can be proved
+# equal to the RTL one unit at a time
+SYNTH_UNITS := lsd_regs lsd_chan_if lsd_bank_ctrl lsd_qr lsd_chan_store lsd_dispatch lsd_rotate \
+  lsd_core lsd_backend lsd_outbuf lsd_advance_tree
+
+synth-top-1-units:
+	$(call synth_run,lsd_top_1_units,lsd_top,NUM_CORES=1,$(SYNTH_UNITS))
 
 synth-qr:
 	$(call synth_run,lsd_qr,lsd_qr,)
