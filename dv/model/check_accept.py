@@ -22,7 +22,7 @@ def read_trace(path):
         if kind == "epoch" and len(fields) == 8 and fields[2::2] == ["stall", "stop", "parity"]:
             fields = fields[:2] + fields[3::2]
         try:
-            values = [int(value) for value in fields[1:]]
+            values = [int(value) for value in fields[1:2 if kind == "ready" else None]]
         except ValueError:
             values = None
         if complete or not fields or values is None:
@@ -32,8 +32,8 @@ def read_trace(path):
             if epoch != len(epochs):
                 sys.exit(f"FAIL {path}:{number}: epoch {epoch} out of order")
             epochs.append({"stall": stall, "stop": stop, "parity": parity, "chan": [],
-                           "chan_present": [],
-                           "present": [], "accept": [], "pending": None})
+                           "chan_present": [], "present": [], "accept": [], "pending": None,
+                           "llr": [], "ready_start": None, "ready": []})
         elif kind == "chan" and len(values) == 3 and epochs:
             if values[0] != len(epochs[-1]["chan"]):
                 sys.exit(f"FAIL {path}:{number}: channel beat out of order")
@@ -48,6 +48,17 @@ def read_trace(path):
             if values[0] != len(epochs[-1]["accept"]):
                 sys.exit(f"FAIL {path}:{number}: pending vector out of order")
             epochs[-1]["pending"] = values[1]
+        elif kind == "llr" and len(values) == 2 and epochs:
+            if values[0] != len(epochs[-1]["llr"]):
+                sys.exit(f"FAIL {path}:{number}: LLR beat out of order")
+            epochs[-1]["llr"].append(values[1])
+        elif kind == "ready" and len(fields) == 3 and epochs and set(fields[2]) <= {"0", "1"}:
+            epoch = epochs[-1]
+            if epoch["ready_start"] is None:
+                epoch["ready_start"] = int(fields[1])
+            if int(fields[1]) != epoch["ready_start"] + len(epoch["ready"]):
+                sys.exit(f"FAIL {path}:{number}: tready record out of order")
+            epoch["ready"].extend(int(bit) for bit in fields[2])
         elif kind == "end" and not values:
             complete = True
         else:
@@ -70,8 +81,8 @@ def read_rows(path):
 def compare(done, trace, limit):
     """Failures of one epoch and the number of acceptances checked.
 
-    An acceptance is checked when the model or the design puts it before the limit, the first
-    cycle in which advance may have been low or the flush or reset came.
+    An acceptance is checked when the model or the design puts it before the limit, the flush or
+    reset that ends the epoch.
     """
     failures = []
     checked = 0
@@ -90,9 +101,21 @@ def compare(done, trace, limit):
         if got != want:
             failures.append(f"vector {number}: acceptance expected in cycle {want} got {got} "
                             f"(presented in cycle {item['present']}, bank ready in cycle "
-                            f"{item['bank_ready']}, due {item['due']})")
+                            f"{item['bank_ready']}, advance cycle {item['advance']})")
         checked += 1
     return failures, checked
+
+
+def compare_beats(pops, trace, limit):
+    """Failures of the LLR handshakes before the limit against the model's."""
+    got = [cycle for cycle in trace["llr"] if cycle < limit]
+    for number, (want, cycle) in enumerate(zip(pops, got)):
+        if want != cycle:
+            return [f"LLR beat {number}: handshake expected in cycle {want} got {cycle}"]
+    if len(pops) != len(got):
+        return [f"the model gives {len(pops)} LLR handshakes before cycle {limit}, the design "
+                f"{len(got)}"]
+    return []
 
 
 def check_epoch(meta, rows, epoch_number, trace):
@@ -102,6 +125,8 @@ def check_epoch(meta, rows, epoch_number, trace):
     first_chan = sum(epoch["channel_beats"] for epoch in meta["epochs"][:epoch_number])
     first_vector = sum(epoch["vector_beats"] for epoch in meta["epochs"][:epoch_number])
     count = meta["epochs"][epoch_number]["vector_beats"]
+    if trace["ready_start"] is None:
+        sys.exit(f"FAIL epoch {epoch_number}: the trace has no tready record")
 
     # bank READY of every job whose channels were taken before the stop
     stop = trace["stop"] if trace["stop"] >= 0 else None
@@ -130,36 +155,41 @@ def check_epoch(meta, rows, epoch_number, trace):
         items.append({"cfg": meta["jobs"][vector["job"]]["cfg"], "present": present,
                       "bank_ready": bank_ready})
 
-    limits = [cycle for cycle in (trace["stall"], trace["stop"]) if cycle >= 0]
-    limit = min(limits) if limits else float("inf")
-    parities = (0, 1) if trace["parity"] < 0 else (trace["parity"],)
+    # The model runs the output buffer from the epoch's first recorded cycle, where it is empty.
+    # With no beat held up since reset every cycle before was an advance cycle, which gives the
+    # slot parity. After a stall and a flush it is unknown, so both are tried.
+    start = trace["ready_start"]
+    tready = [0] * start + trace["ready"]
+    limit = stop if stop is not None else float("inf")
+    parities = (0, 1) if trace["parity"] < 0 else (start % 2,)
     results = []
     for parity in parities:
-        done = model.schedule(items, num_cores, parity)
+        done, pops, largest = model.schedule_with_sink(items, tready, num_cores, parity, start,
+                                                       stop)
         for item, source in zip(done, items):
             item["bank_ready"] = source["bank_ready"]
         failures, checked = compare(done, trace, limit)
-        results.append((len(failures), parity, failures, checked))
+        beat_failures = compare_beats(pops, trace, limit)
+        results.append((len(failures) + len(beat_failures), parity, failures + beat_failures,
+                        checked, done, pops, largest))
     results.sort(key=lambda result: result[0])
-    _, parity, failures, checked = results[0]
-    held = sorted(set().union(*(item["held"] for item in model.schedule(items, num_cores,
-                                                                        parity)[:checked])))
+    _, parity, failures, checked, done, pops, largest = results[0]
+    held = sorted(set().union(*(item["held"] for item in done[:checked])))
+    if stop is None and checked < count:
+        failures.append(f"only {checked} of {count} acceptances could be checked")
 
-    # Channel handshakes. A bank is freed a few advance cycles after the acceptance of its job's
-    # last vector, so only acceptances well before the limit tell when.
+    # Channel handshakes, with each bank's FREE cycle from the model
     last_vector = {}
     for local in range(count):
         last_vector[meta["vectors"][first_vector + local]["job"] - first_job] = local
-    last_accepts = [None] * len(jobs)
+    free_cycles = [None] * len(jobs)
     for job, local in last_vector.items():
-        if local < len(trace["accept"]):
-            cycle = trace["accept"][local]
-            if cycle + model.FREE_AFTER_LAST_VECTOR < limit:
-                last_accepts[job] = cycle
+        if local < len(done) and done[local]["free"] is not None and done[local]["free"] < limit:
+            free_cycles[job] = done[local]["free"]
     chan_beats = [dict(beat, present=present) for beat, present in
                   zip(beats, trace["chan_present"])]
     predicted = model.channel_handshakes(chan_beats, [meta["jobs"][job]["cfg"] for job in jobs],
-                                         last_accepts)
+                                         free_cycles)
     chan_checked = 0
     for index, want in enumerate(predicted):
         got = trace["chan"][index] if index < len(trace["chan"]) else None
@@ -169,7 +199,12 @@ def check_epoch(meta, rows, epoch_number, trace):
             failures.append(f"channel beat {index}: handshake expected in cycle {want} got {got} "
                             f"(presented in cycle {trace['chan_present'][index]})")
         chan_checked += 1
-    return failures, checked, count, parity, held, chan_checked, len(trace["chan"])
+    if stop is None and chan_checked < len(trace["chan"]):
+        failures.append(f"only {chan_checked} of {len(trace['chan'])} channel handshakes could "
+                        f"be checked")
+    return {"failures": failures, "checked": checked, "count": count, "parity": parity,
+            "held": held, "chan_checked": chan_checked, "chan_count": len(trace["chan"]),
+            "beats": len(pops), "largest": largest}
 
 
 def main():
@@ -187,18 +222,20 @@ def main():
 
     total_failures = 0
     for number, epoch in enumerate(trace):
-        failures, checked, count, parity, held, chan_checked, chan_count = check_epoch(
-            meta, rows, number, epoch)
+        result = check_epoch(meta, rows, number, epoch)
         parity_text = "parity unknown, " if epoch["parity"] < 0 else ""
-        print(f"check_accept: epoch {number}: {checked} of {count} acceptances checked against "
-              f"the model ({parity_text}slot parity {parity}), conditions held alone {held}")
-        print(f"check_accept: epoch {number}: {chan_checked} of {chan_count} channel handshakes "
-              f"checked against the model")
-        for failure in failures[:SHOWN]:
+        print(f"check_accept: epoch {number}: {result['checked']} of {result['count']} "
+              f"acceptances checked against the model ({parity_text}slot parity "
+              f"{result['parity']}), conditions held alone {result['held']}")
+        print(f"check_accept: epoch {number}: {result['chan_checked']} of {result['chan_count']} "
+              f"channel handshakes and {result['beats']} LLR handshakes checked against the "
+              f"model, output buffer fill up to {result['largest']}, first beat held by "
+              f"tready in cycle {epoch['stall']}")
+        for failure in result["failures"][:SHOWN]:
             print(f"FAIL epoch {number} {failure}")
-        total_failures += len(failures)
+        total_failures += len(result["failures"])
     if total_failures:
-        sys.exit(f"check_accept: {total_failures} acceptances differ from the model")
+        sys.exit(f"check_accept: {total_failures} handshakes differ from the model")
     print("check_accept: PASS")
 
 

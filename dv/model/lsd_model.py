@@ -422,6 +422,34 @@ def figures(nt, modulation, k, num_cores=NUM_CORES):
 
 # Acceptance
 
+def _try_accept(vector, number, done, a, num_cores, parity):
+    """Times of vector number if accepted in advance cycle a, and the conditions that fail."""
+    cfg = vector["cfg"]
+    nt = cfg["nt"]
+    p, ii, latency, s1 = figures(nt, cfg["modulation"], cfg["k"], num_cores)
+    slot = (number // num_cores) % 2
+    previous = done[-1] if done else None
+    same_slot = done[number - 2 * num_cores] if number >= 2 * num_cores else None
+    before_slot = done[number - 4 * num_cores] if number >= 4 * num_cores else None
+    same_core = done[number - num_cores] if number >= num_cores else None
+    t = a + nt + 6
+    s = t + 12 + ((t + 12 + parity + slot) & 1)
+    failed = []
+    if previous and a < previous["accept"] + previous["ii"]:
+        failed.append(1)
+    if same_slot and s < same_slot["end"]:
+        failed.append(2)
+    if before_slot and t < before_slot["end"]:
+        failed.append(3)
+    if same_core and t < same_core["t"] + (same_core["s1"] + 1) // 2:
+        failed.append(4)
+    if previous and a + latency < previous["due"] + nt:
+        failed.append(5)
+    times = {"accept": a, "due": a + latency, "t": t, "s": s, "end": s + 2 * p, "ii": ii,
+             "s1": s1, "core": number % num_cores, "slot": slot, "p": p, "latency": latency}
+    return failed, times
+
+
 def schedule(vectors, num_cores=NUM_CORES, parity=0):
     """Acceptance and due cycles of vectors presented in order with advance always high.
 
@@ -433,43 +461,100 @@ def schedule(vectors, num_cores=NUM_CORES, parity=0):
     """
     done = []
     for number, vector in enumerate(vectors):
-        cfg = vector["cfg"]
-        nt = cfg["nt"]
-        p, ii, latency, s1 = figures(nt, cfg["modulation"], cfg["k"], num_cores)
-        core = number % num_cores
-        slot = (number // num_cores) % 2
         present = vector.get("present")
         if present is None:
             present = done[-1]["accept"] + 1 if done else 0
-        previous = done[-1] if done else None
-        same_slot = done[number - 2 * num_cores] if number >= 2 * num_cores else None
-        before_slot = done[number - 4 * num_cores] if number >= 4 * num_cores else None
-        same_core = done[number - num_cores] if number >= num_cores else None
         a = max(present, vector.get("bank_ready", 0))
         held = set()
         while True:
-            t = a + nt + 6
-            s = t + 12 + ((t + 12 + parity + slot) & 1)
-            failed = []
-            if previous and a < previous["accept"] + previous["ii"]:
-                failed.append(1)
-            if same_slot and s < same_slot["end"]:
-                failed.append(2)
-            if before_slot and t < before_slot["end"]:
-                failed.append(3)
-            if same_core and t < same_core["t"] + (same_core["s1"] + 1) // 2:
-                failed.append(4)
-            if previous and a + latency < previous["due"] + nt:
-                failed.append(5)
+            failed, times = _try_accept(vector, number, done, a, num_cores, parity)
             if not failed:
                 break
             if len(failed) == 1:
                 held.add(failed[0])
             a += 1
-        done.append({"accept": a, "due": a + latency, "t": t, "s": s, "end": s + 2 * p,
-                     "ii": ii, "s1": s1, "core": core, "slot": slot, "p": p, "latency": latency,
-                     "present": present, "held": sorted(held)})
+        done.append(dict(times, present=present, held=sorted(held)))
     return done
+
+
+# Output buffer and advance
+
+OUT_FIFO_DEPTH = 8
+ADVANCE_LEAD = 2
+ADVANCE_LIMIT = OUT_FIFO_DEPTH - ADVANCE_LEAD
+FREE_AFTER_ADVANCE = 3
+FREE_DELAY = 2
+
+
+def schedule_with_sink(vectors, ready, num_cores=NUM_CORES, parity=0, start=0, stop=None):
+    """Acceptance, LLR beat and bank FREE cycles with advance following the output buffer.
+
+    vectors are as for schedule(), with "present" and "bank_ready" in clock cycles, and ready[c]
+    is m_axis_llr_tready in clock cycle c. From cycle start, where the buffer is empty and the
+    lead and the tree are high as after reset, the model runs the buffer cycle by cycle. The lead
+    in cycle c is high while the buffer holds fewer than six beats, and advance is the lead of
+    two cycles before. A vector accepted in advance cycle a writes its beat in advance cycle
+    a + L - 1, and the head beat leaves in a cycle with tready high. Every time of the acceptance
+    rule counts advance cycles, and parity is the advance count of cycle start modulo 2.
+
+    The run ends at stop (a flush or reset), at the end of ready, or once nothing is left to
+    predict. Each accepted vector gets "accept" (its clock cycle), "advance" (its advance cycle),
+    "free" (the cycle from which its bank would be FREE were it the job's last vector, or None
+    past the end) and "held". Also returned are the handshake cycles of the LLR beats and the
+    largest fill.
+    """
+    end = len(ready) if stop is None else min(stop, len(ready))
+    done = []
+    clock_of = []
+    writes = []
+    pops = []
+    fills = [0] * max(end - start, 0)
+    fill = 0
+    largest = 0
+    held = set()
+    for cycle in range(start, end):
+        fills[cycle - start] = fill
+        lead_behind = fills[cycle - start - ADVANCE_LEAD] if cycle - start >= ADVANCE_LEAD else 0
+        advance = lead_behind < ADVANCE_LIMIT
+        push = False
+        if advance:
+            a = len(clock_of)
+            clock_of.append(cycle)
+            if len(done) < len(vectors):
+                number = len(done)
+                vector = vectors[number]
+                present = vector.get("present")
+                if present is None:
+                    present = done[-1]["accept"] + 1 if done else start
+                if cycle >= present and cycle >= vector.get("bank_ready", 0):
+                    failed, times = _try_accept(vector, number, done, a, num_cores, parity)
+                    if failed:
+                        if len(failed) == 1:
+                            held.add(failed[0])
+                    else:
+                        times["advance"] = a
+                        times["present"] = present
+                        times["held"] = sorted(held)
+                        done.append(times)
+                        writes.append(a + times["latency"] - 1)
+                        held = set()
+            if writes and writes[0] == a:
+                push = True
+                writes.pop(0)
+        pop = fill > 0 and bool(ready[cycle])
+        if pop:
+            pops.append(cycle)
+        fill += int(push) - int(pop)
+        largest = max(largest, fill)
+        finished = len(done) == len(vectors) and not writes and fill == 0
+        if finished and (not done or len(clock_of) > done[-1]["advance"] + FREE_AFTER_ADVANCE):
+            break
+    for item in done:
+        advance = item["advance"]
+        item["accept"] = clock_of[advance]
+        later = advance + FREE_AFTER_ADVANCE
+        item["free"] = clock_of[later] + FREE_DELAY if later < len(clock_of) else None
+    return done, pops, largest
 
 
 # Channel timing
@@ -519,18 +604,15 @@ def bank_ready_cycles(beats, cfgs):
     return ready + [None] * (len(cfgs) - len(ready))
 
 
-FREE_AFTER_LAST_VECTOR = 5
-
-
-def channel_handshakes(beats, cfgs, last_accepts):
-    """Handshake cycle of every channel beat since reset or flush, with advance always high.
+def channel_handshakes(beats, cfgs, free_cycles):
+    """Handshake cycle of every channel beat since reset or flush.
 
     beats are the channel beats in order, each with "present" (the cycle it was first presented),
-    "subcarrier" and "last". last_accepts gives the acceptance cycle of each job's last vector,
-    or None where it is not known. tready is low in the cycle after every complete matrix and
-    until the QR unit has taken the item before it, and after a job's last beat until the job's
-    marker is taken and the next job's bank is FREE. A bank is FREE five cycles after the acceptance of the last
-    vector of the job that held it. The list stops at the first beat that cannot be predicted.
+    "subcarrier" and "last". free_cycles gives for each job the cycle from which its bank is FREE
+    again, or None where it is not known (schedule_with_sink() gives it with the job's last
+    vector). tready is low in the cycle after every complete matrix and until the QR unit has
+    taken the item before it, and after a job's last beat until the job's marker is taken and
+    the next job's bank is FREE. The list stops at the first beat that cannot be predicted.
     """
     cycles = []
     taken = None
@@ -544,9 +626,9 @@ def channel_handshakes(beats, cfgs, last_accepts):
             raise ValueError("more channel jobs than configurations")
         cycle = max(beat["present"], allowed)
         if first and job >= 2:
-            if last_accepts[job - 2] is None:
+            if free_cycles[job - 2] is None:
                 break
-            cycle = max(cycle, last_accepts[job - 2] + FREE_AFTER_LAST_VECTOR)
+            cycle = max(cycle, free_cycles[job - 2])
         cycles.append(cycle)
         first = False
         allowed = cycle + 1

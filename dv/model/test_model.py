@@ -445,6 +445,45 @@ def check_schedule(report):
                 checked += 1
     report.append(f"schedule: {configs} configurations at II, {checked} mixed vectors checked")
 
+    # The output buffer model: with tready high it gives the same acceptances and every beat
+    # leaves at its due cycle. With tready low at 1x1 QPSK the fill stops at eight, and under
+    # random tready it never passes eight and every beat leaves in order.
+    rng = np.random.default_rng(17)
+    sink_checked = 0
+    for num_cores in (8, 2, 1):
+        for _ in range(10):
+            vectors = []
+            cycle = 0
+            for _ in range(int(rng.integers(2, 5))):
+                cfg = {"nt": int(rng.integers(1, 5)), "modulation": int(rng.integers(0, 4)),
+                       "k": int(rng.integers(4, 13))}
+                ready = cycle + int(rng.integers(0, 40))
+                for _ in range(int(rng.integers(1, 40))):
+                    cycle += int(rng.integers(0, 4))
+                    vectors.append({"cfg": cfg, "bank_ready": ready, "present": cycle})
+            plain = model.schedule(vectors, num_cores)
+            done, pops, largest = model.schedule_with_sink(vectors, [1] * (cycle + 4000),
+                                                           num_cores)
+            if [item["accept"] for item in done] != [item["accept"] for item in plain]:
+                failures.append(f"{num_cores} cores: tready high changes the acceptances")
+            if pops != [item["due"] for item in plain] or largest > 1:
+                failures.append(f"{num_cores} cores: tready high, beats not at their due cycle")
+            if any(item["free"] != item["accept"] + 5 for item in done):
+                failures.append(f"{num_cores} cores: tready high, a bank FREE not at a + 5")
+            ready = (rng.random(cycle + 40000) < 0.5).astype(int).tolist()
+            done, pops, largest = model.schedule_with_sink(vectors, ready, num_cores)
+            if len(done) != len(vectors) or len(pops) != len(vectors) or largest > 8:
+                failures.append(f"{num_cores} cores: random tready, {len(done)} accepted, "
+                                f"{len(pops)} beats, fill up to {largest}")
+            if any(pop < item["accept"] + item["latency"] for pop, item in zip(pops, done)):
+                failures.append(f"{num_cores} cores: random tready, a beat before its latency")
+            sink_checked += len(vectors)
+    qpsk = [{"cfg": {"nt": 1, "modulation": 0, "k": 4}, "present": 0}] * 60
+    done, pops, largest = model.schedule_with_sink(qpsk, [0] * 300 + [1] * 600)
+    if largest != 8 or len(pops) != 60 or pops[:8] != list(range(300, 308)):
+        failures.append(f"1x1 QPSK into tready low: fill up to {largest}, beats {pops[:8]}")
+    report.append(f"output buffer model: {sink_checked} vectors with tready high and random")
+
     # Condition 1 alone keeps vector v at least the II of the vectors y to v - 1 behind y, the
     # previous vector of its core. That is never less than condition 4 asks for, so condition 4
     # can never be the only one that fails.
@@ -491,14 +530,14 @@ def check_channel_timing(report):
     presented = [{"present": c, "subcarrier": s, "last": l} for c, s, l in
                  [(0, 1, False), (1, 2, True), (3, 1, True), (50, 1, True), (51, 1, True)]]
     handshakes = [
-        # job 2 waits for the bank that job 0 frees five cycles after its last vector
-        ([100, None, None, None], [0, 2, 49, 105]),
-        # job 2 waits for the marker of job 1, and job 3 cannot be predicted while job 1's last
-        # acceptance is unknown
-        ([40, None, None, None], [0, 2, 49, 81]),
+        # job 2 waits for the bank that job 0 frees
+        ([105, None, None, None], [0, 2, 49, 105]),
+        # job 2 waits for the marker of job 1, and job 3 cannot be predicted while the bank of
+        # job 1 has no FREE cycle
+        ([45, None, None, None], [0, 2, 49, 81]),
     ]
-    for last_accepts, expected in handshakes:
-        got = model.channel_handshakes(presented, [one_row] * 4, last_accepts)
+    for free_cycles, expected in handshakes:
+        got = model.channel_handshakes(presented, [one_row] * 4, free_cycles)
         if got != expected:
             failures.append(f"channel handshakes {got}, expected {expected}")
     report.append(f"channel timing: {len(cases) + len(handshakes)} cases")

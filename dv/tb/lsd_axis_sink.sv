@@ -30,6 +30,10 @@ module lsd_axis_sink #(
   bit stalled = 0;
   int ready_percent = 50;
   int unsigned random_state = 1;
+  // tready of every cycle, with where each run from a reset starts, for the model's check
+  bit ready_log[$];
+  int ready_segment[$];
+  bit in_reset = 1;
 
   function automatic int unsigned next_random(input int unsigned state);
     int unsigned x = state;
@@ -55,9 +59,15 @@ module lsd_axis_sink #(
     forever begin
       @(posedge clk);
       if (!rst_n) begin
-        waiting = 0;
-        stalled = 0;
+        waiting  = 0;
+        stalled  = 0;
+        in_reset = 1;
       end else begin
+        if (in_reset) ready_segment.push_back(ready_log.size());
+        in_reset = 0;
+        if (cycle != 64'(ready_log.size() - ready_segment[$]))
+          $error("%m: tready log out of step in cycle %0d", cycle);
+        ready_log.push_back(tready);
         if (tvalid && !waiting) begin
           first_valid = cycle;
           waiting = 1;

@@ -74,6 +74,8 @@ module lsd_tb;
     longint flush_cycle;
     longint drain_cycle;
     int stall_base;
+    int ready_segment;
+    longint start_cycle;
     longint reset_cycle;
     int chan_jobs_done;
     int taken;
@@ -1118,8 +1120,8 @@ module lsd_tb;
     end
   endtask
 
-  // Handshake record for the model's acceptance check. Advance may be low from the first cycle in
-  // which an LLR beat waited, so the record gives that cycle with every epoch.
+  // Handshake record for the model's acceptance check. The model follows the output buffer from
+  // tready, so every epoch also gets tready of each of its cycles and its LLR handshakes.
   task automatic write_trace();
     int fd;
     if (trace_path == "") return;
@@ -1128,12 +1130,19 @@ module lsd_tb;
     for (int e = 0; e < epochs.size(); e++) begin
       int chan_end = (e + 1 < epochs.size()) ? epochs[e+1].chan_base : chan_source.accepted();
       int vec_end = (e + 1 < epochs.size()) ? epochs[e+1].vec_base : vec_source.accepted();
+      int llr_end = (e + 1 < epochs.size()) ? epochs[e+1].llr_base : llr_sink.received();
+      int segment = epochs[e].ready_segment;
+      int first = llr_sink.ready_segment[segment];
+      int last = (segment + 1 < llr_sink.ready_segment.size()) ?
+          llr_sink.ready_segment[segment+1] : llr_sink.ready_log.size();
       longint stop = -1;
       longint stall = -1;
       if (llr_sink.stall_cycle.size() > epochs[e].stall_base)
         stall = longint'(llr_sink.stall_cycle[epochs[e].stall_base]);
       if (epochs[e].finish == "flush") stop = epochs[e].flush_cycle;
       if (epochs[e].finish == "reset") stop = epochs[e].reset_cycle;
+      if (e + 1 < epochs.size() && epochs[e+1].ready_segment == segment)
+        last = first + int'(epochs[e+1].start_cycle);
       $fdisplay(fd, "epoch %0d stall %0d stop %0d parity %0d", e, stall, stop,
                 epochs[e].parity_known ? 0 : -1);
       for (int i = epochs[e].chan_base; i < chan_end; i++)
@@ -1145,6 +1154,14 @@ module lsd_tb;
       if (epochs[e].finish != "none" && vec_source.abandoned.exists(vec_end))
         $fdisplay(fd, "pending %0d %0d", vec_end - epochs[e].vec_base,
                   vec_source.abandoned[vec_end]);
+      for (int i = epochs[e].llr_base; i < llr_end; i++)
+        $fdisplay(fd, "llr %0d %0d", i - epochs[e].llr_base, llr_sink.handshake_cycle[i]);
+      for (int i = first + int'(epochs[e].start_cycle); i < last; i += 64) begin
+        string bits = "";
+        for (int j = i; j < i + 64 && j < last; j++)
+          bits = {bits, llr_sink.ready_log[j] ? "1" : "0"};
+        $fdisplay(fd, "ready %0d %s", i - first, bits);
+      end
     end
     $fdisplay(fd, "end");
     $fclose(fd);
@@ -1559,6 +1576,8 @@ module lsd_tb;
     epochs[e].llr_base = llr_sink.received();
     epochs[e].parity_known = !llr_sink.stalled;
     epochs[e].stall_base = llr_sink.stall_cycle.size();
+    epochs[e].ready_segment = (e == 0) ? 0 : epochs[e-1].ready_segment + int'(after_reset);
+    epochs[e].start_cycle = (e == 0 || after_reset) ? 0 : longint'(cycle);
     if (e > 0 && !after_reset) write_entries(e);
     if (epochs[e].finish == "flush") llr_sink.stop_after = epochs[e].llr_base + epochs[e].take;
     $display("lsd_tb: epoch %0d starts in cycle %0d, ends with %s", e, cycle, epochs[e].finish);

@@ -129,3 +129,10 @@ $(eval $(call top_test,top_small_mixed_random_tready,top_small_mixed,5,+tready=r
 # Long jobs at one and two cycles per vector into random tready, so advance drops while the
 # store is read
 $(eval $(call top_test,top_backpressure,top_backpressure,11,+tready=random))
+
+# Mixed configurations into random tready
+$(eval $(call top_test,top_configs_random_tready,top_configs,13,+tready=random))
+
+# Short 1x1 QPSK jobs at one vector a cycle into random tready, so the channels of a job wait for
+# a bank that is freed while the path is frozen
+$(eval $(call top_test,top_short_jobs_random_tready,top_short_jobs,11,+tready=random))
