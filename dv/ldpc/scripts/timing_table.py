@@ -190,13 +190,14 @@ def main():
     out.append("")
 
     # Latency bound
-    spread = 2 * SLOTS * (B_MAX + C_OUT)
+    spread = (SLOTS + 10) * (B_MAX + C_OUT)
     out += section("Latency bound")
     out += paragraph(f"""The bound of the microarchitecture document takes C_in = {C_IN}, the
         constant {COPY_AND_START}, B_max = {B_MAX} and C_out = {C_OUT}. With {CORES} cores
-        (S = {SLOTS}) the last term 2 * S * (B_max + C_out) is {spread}. For a stream of one
-        code at n = 1,944 with a limit of {TABLE_LIMIT} and no early termination, T_prev equals
-        T_max, so the bound is {C_IN} + {COPY_AND_START} + 2 * T_max + {spread}.""")
+        (S = {SLOTS}) the last term (S + 10) * (B_max + C_out) is {spread}. For a stream of one
+        code at n = 1,944 with a limit of {TABLE_LIMIT} and no early termination, T_prev and
+        T_own both equal T_max, so the bound is {C_IN} + {COPY_AND_START} + 2 * T_max +
+        {spread}.""")
     rows = []
     for code in codes:
         if CODES[code]["n"] != 1944:
