@@ -2,8 +2,9 @@
 //
 // Complete codewords and markers wait in a short item queue in input order. The head item claims
 // the next slot of the rotation when the dispatch unit reports it free, and a codeword then starts
-// its 24-row copy into that slot's core. A marker only claims the slot. Markers keep two queue
-// entries free for the codewords that the buffer halves can still complete.
+// its 24-row copy into that slot's core. A marker only claims the slot. The framing holds its
+// beats only while both buffer halves hold complete codewords, or while the items not yet claimed
+// leave the queue too little room.
 module lsd_ldpc_input
   import lsd_ldpc_pkg::*;
 #(
@@ -45,11 +46,13 @@ module lsd_ldpc_input
     output decode_cfg_t                 input_core_start_cfg
 );
 
+  localparam int unsigned OFFSET_W = 7;
   localparam int unsigned LANE_W = 6;
   localparam int unsigned CORE_W = 2;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_W = 3;
   localparam int unsigned COUNT_Q_W = 4;
+  localparam int unsigned ITEMS_MAX = 3;
 
   typedef struct packed {
     logic        half;
@@ -58,39 +61,60 @@ module lsd_ldpc_input
   } queue_entry_t;
 
   // Framing to buffer
+  logic framing_buffer_token;
   logic framing_buffer_valid;
-  logic [IN_DATA_W-1:0] framing_buffer_data;
-  logic [LANE_W-1:0] framing_buffer_lanes;
   logic framing_buffer_first;
   logic framing_buffer_last;
+  logic framing_buffer_abort;
+  logic [OFFSET_W-1:0] framing_buffer_offset;
+  logic [OFFSET_W-1:0] framing_buffer_end;
+  logic [LANE_W-1:0] framing_buffer_wrap_lanes;
+  logic [COLUMN_W-1:0] framing_buffer_row;
+  logic framing_buffer_repeat;
+  logic framing_buffer_advance;
+  logic framing_buffer_wrap;
+  logic [IN_DATA_W-1:0] framing_buffer_data;
+  logic [IN_DATA_W-1:0] framing_buffer_wrap_data;
   logic [BIT_INDEX_W-1:0] framing_buffer_info_length;
   logic [BIT_INDEX_W-1:0] framing_buffer_parity_length;
-  logic framing_buffer_repeat;
   item_meta_t framing_buffer_meta;
   decode_cfg_t framing_buffer_cfg;
-  logic buffer_framing_done;
-  logic framing_buffer_abort;
+  logic framing_buffer_marker_before;
+  item_meta_t framing_buffer_before_meta;
+  logic framing_buffer_marker_after;
+  item_meta_t framing_buffer_after_meta;
+  logic buffer_framing_busy;
   logic buffer_framing_full;
+  logic buffer_framing_one_full;
 
   // Items
-  logic framing_input_marker_valid;
-  item_meta_t framing_input_marker_meta;
   logic input_framing_marker_room;
+  logic [1:0] framing_input_items;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic framing_input_marker_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic buffer_input_before;
+  item_meta_t buffer_input_before_meta;
   logic buffer_input_push;
   logic buffer_input_half;
   item_meta_t buffer_input_meta;
   decode_cfg_t buffer_input_cfg;
+  logic buffer_input_after;
+  item_meta_t buffer_input_after_meta;
   logic buffer_input_holding;
   logic buffer_input_copy_idle;
 
-  // Item queue
+  // Item queue, and the items decided but not yet claimed
   queue_entry_t [QUEUE_DEPTH-1:0] queue_q;
   logic [QUEUE_W-1:0] queue_read_q;
   logic [QUEUE_W-1:0] queue_write_q;
   logic [COUNT_Q_W-1:0] queue_count_q;
-  logic [COUNT_Q_W-1:0] queue_occupancy;
-  logic queue_push;
-  queue_entry_t queue_push_entry;
+  logic [COUNT_Q_W-1:0] occupancy_q;
+  logic [ITEMS_MAX-1:0] push_valid;
+  queue_entry_t [ITEMS_MAX-1:0] push_entry;
+  logic [ITEMS_MAX-1:0][QUEUE_W-1:0] push_index;
+  logic [1:0] push_count;
   queue_entry_t head;
   logic claim;
 
@@ -112,22 +136,33 @@ module lsd_ldpc_input
       .input_regs_framing_error    (input_regs_framing_error),
       .input_regs_config_error     (input_regs_config_error),
       .input_regs_open             (input_regs_open),
+      .framing_buffer_token        (framing_buffer_token),
       .framing_buffer_valid        (framing_buffer_valid),
-      .framing_buffer_data         (framing_buffer_data),
-      .framing_buffer_lanes        (framing_buffer_lanes),
       .framing_buffer_first        (framing_buffer_first),
       .framing_buffer_last         (framing_buffer_last),
+      .framing_buffer_abort        (framing_buffer_abort),
+      .framing_buffer_offset       (framing_buffer_offset),
+      .framing_buffer_end          (framing_buffer_end),
+      .framing_buffer_wrap_lanes   (framing_buffer_wrap_lanes),
+      .framing_buffer_row          (framing_buffer_row),
+      .framing_buffer_repeat       (framing_buffer_repeat),
+      .framing_buffer_advance      (framing_buffer_advance),
+      .framing_buffer_wrap         (framing_buffer_wrap),
+      .framing_buffer_data         (framing_buffer_data),
+      .framing_buffer_wrap_data    (framing_buffer_wrap_data),
       .framing_buffer_info_length  (framing_buffer_info_length),
       .framing_buffer_parity_length(framing_buffer_parity_length),
-      .framing_buffer_repeat       (framing_buffer_repeat),
       .framing_buffer_meta         (framing_buffer_meta),
       .framing_buffer_cfg          (framing_buffer_cfg),
-      .buffer_framing_done         (buffer_framing_done),
-      .framing_buffer_abort        (framing_buffer_abort),
+      .framing_buffer_marker_before(framing_buffer_marker_before),
+      .framing_buffer_before_meta  (framing_buffer_before_meta),
+      .framing_buffer_marker_after (framing_buffer_marker_after),
+      .framing_buffer_after_meta   (framing_buffer_after_meta),
+      .buffer_framing_busy         (buffer_framing_busy),
       .buffer_framing_full         (buffer_framing_full),
+      .buffer_framing_one_full     (buffer_framing_one_full),
       .input_framing_marker_room   (input_framing_marker_room),
-      .framing_input_marker_valid  (framing_input_marker_valid),
-      .framing_input_marker_meta   (framing_input_marker_meta)
+      .framing_input_items         (framing_input_items)
   );
 
   lsd_ldpc_input_buffer #(
@@ -136,23 +171,39 @@ module lsd_ldpc_input
       .clk                         (clk),
       .rst_n                       (rst_n),
       .regs_flush                  (regs_flush),
+      .framing_buffer_token        (framing_buffer_token),
       .framing_buffer_valid        (framing_buffer_valid),
-      .framing_buffer_data         (framing_buffer_data),
-      .framing_buffer_lanes        (framing_buffer_lanes),
       .framing_buffer_first        (framing_buffer_first),
       .framing_buffer_last         (framing_buffer_last),
+      .framing_buffer_abort        (framing_buffer_abort),
+      .framing_buffer_offset       (framing_buffer_offset),
+      .framing_buffer_end          (framing_buffer_end),
+      .framing_buffer_wrap_lanes   (framing_buffer_wrap_lanes),
+      .framing_buffer_row          (framing_buffer_row),
+      .framing_buffer_repeat       (framing_buffer_repeat),
+      .framing_buffer_advance      (framing_buffer_advance),
+      .framing_buffer_wrap         (framing_buffer_wrap),
+      .framing_buffer_data         (framing_buffer_data),
+      .framing_buffer_wrap_data    (framing_buffer_wrap_data),
       .framing_buffer_info_length  (framing_buffer_info_length),
       .framing_buffer_parity_length(framing_buffer_parity_length),
-      .framing_buffer_repeat       (framing_buffer_repeat),
       .framing_buffer_meta         (framing_buffer_meta),
       .framing_buffer_cfg          (framing_buffer_cfg),
-      .buffer_framing_done         (buffer_framing_done),
-      .framing_buffer_abort        (framing_buffer_abort),
+      .framing_buffer_marker_before(framing_buffer_marker_before),
+      .framing_buffer_before_meta  (framing_buffer_before_meta),
+      .framing_buffer_marker_after (framing_buffer_marker_after),
+      .framing_buffer_after_meta   (framing_buffer_after_meta),
+      .buffer_framing_busy         (buffer_framing_busy),
       .buffer_framing_full         (buffer_framing_full),
+      .buffer_framing_one_full     (buffer_framing_one_full),
+      .buffer_input_before         (buffer_input_before),
+      .buffer_input_before_meta    (buffer_input_before_meta),
       .buffer_input_push           (buffer_input_push),
       .buffer_input_half           (buffer_input_half),
       .buffer_input_meta           (buffer_input_meta),
       .buffer_input_cfg            (buffer_input_cfg),
+      .buffer_input_after          (buffer_input_after),
+      .buffer_input_after_meta     (buffer_input_after_meta),
       .buffer_input_holding        (buffer_input_holding),
       .input_buffer_copy           (claim && !head.meta.marker),
       .input_buffer_copy_half      (head.half),
@@ -169,16 +220,26 @@ module lsd_ldpc_input
       .input_core_start_cfg        (input_core_start_cfg)
   );
 
-  // Item queue. A codeword and a marker never push in the same cycle, because a marker is issued
-  // only while the framing holds back the beats behind it.
-  assign queue_push = buffer_input_push || framing_input_marker_valid;
-  assign queue_push_entry = buffer_input_push ?
-      '{half: buffer_input_half, meta: buffer_input_meta, cfg: buffer_input_cfg} :
-      '{half: 1'b0, meta: framing_input_marker_meta, cfg: '0};
-  assign queue_occupancy = queue_count_q + COUNT_Q_W'(buffer_input_push) +
-      COUNT_Q_W'(framing_input_marker_valid);
-  assign input_framing_marker_room = queue_occupancy <= COUNT_Q_W'(QUEUE_DEPTH - 3);
+  // Item queue. One beat can end the previous job with a marker, complete a codeword and end its
+  // own job with a marker, so up to three items go in together, in that order.
+  assign framing_input_marker_valid = buffer_input_before || buffer_input_after;
+  assign push_valid = {buffer_input_after, buffer_input_push, buffer_input_before};
+  assign push_entry[0] = '{half: 1'b0, meta: buffer_input_before_meta, cfg: '0};
+  assign push_entry[1] = '{
+          half: buffer_input_half,
+          meta: buffer_input_meta,
+          cfg: buffer_input_cfg
+      };
+  assign push_entry[2] = '{half: 1'b0, meta: buffer_input_after_meta, cfg: '0};
+  assign push_index[0] = queue_write_q;
+  assign push_index[1] = queue_write_q + QUEUE_W'(push_valid[0]);
+  assign push_index[2] = push_index[1] + QUEUE_W'(push_valid[1]);
+  assign push_count = 2'(push_valid[0]) + 2'(push_valid[1]) + 2'(push_valid[2]);
   assign head = queue_q[queue_read_q];
+
+  // Every item decided at the framing is counted until its claim, and a beat is decided only
+  // while the queue has room for all three items it can bring
+  assign input_framing_marker_room = occupancy_q <= COUNT_Q_W'(QUEUE_DEPTH - ITEMS_MAX);
 
   assign claim = (queue_count_q != '0) && dispatch_input_free && !regs_flush &&
       (head.meta.marker || buffer_input_copy_idle);
@@ -188,19 +249,24 @@ module lsd_ldpc_input
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
+      occupancy_q   <= '0;
     end else if (regs_flush) begin
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
+      occupancy_q   <= '0;
     end else begin
-      if (queue_push) queue_write_q <= queue_write_q + QUEUE_W'(1);
+      queue_write_q <= queue_write_q + QUEUE_W'(push_count);
       if (claim) queue_read_q <= queue_read_q + QUEUE_W'(1);
-      queue_count_q <= queue_count_q + COUNT_Q_W'(queue_push) - COUNT_Q_W'(claim);
+      queue_count_q <= queue_count_q + COUNT_Q_W'(push_count) - COUNT_Q_W'(claim);
+      occupancy_q   <= occupancy_q + COUNT_Q_W'(framing_input_items) - COUNT_Q_W'(claim);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (queue_push) queue_q[queue_write_q] <= queue_push_entry;
+    for (int unsigned i = 0; i < ITEMS_MAX; i++) begin
+      if (push_valid[i]) queue_q[push_index[i]] <= push_entry[i];
+    end
   end
 
   // Global slot g sits in core g mod NUM_CORES as local slot g / NUM_CORES

@@ -72,13 +72,15 @@ module lsd_ldpc_input_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(input_regs_framing_error && regs_flush))
   else $error("framing error counted in a flush cycle");
 
-  // Item queue
-  assert property (@(posedge clk) disable iff (!rst_n) !(buffer_push && marker_push))
-  else $error("codeword and marker pushed in one cycle");
+  // Item queue, which can take up to three items in one cycle
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 4'(QUEUE_DEPTH))
+  else $error("item queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (buffer_push || marker_push) |-> (queue_count < 4'(QUEUE_DEPTH)) || input_dispatch_claim)
-  else $error("item queue overflow");
+                   (buffer_push || marker_push) |=> queue_count != '0 || $past(
+      regs_flush
+  ))
+  else $error("pushed item not in the queue");
 
   assert property (@(posedge clk) disable iff (!rst_n) input_dispatch_claim |-> dispatch_input_free)
   else $error("claim of a slot that is not free");

@@ -301,12 +301,14 @@ def main():
         return int(args.gap)
 
     def emit(beat, entry):
+        codewords = sum(item[0] == "C" for item in reference.items)
         reference.beat(beat, entry if beat.first else None)
+        completes = sum(item[0] == "C" for item in reference.items) > codewords
         word = 0
         for lane, value in enumerate(beat.values):
             word |= (value & 0xFF) << (8 * lane)
-        lines.append("B %d %d %d %d %064x" % (beat.gap, int(beat.last), int(beat.first), beat.job,
-                                              word))
+        lines.append("B %d %d %d %d %d %064x" % (beat.gap, int(beat.last), int(beat.first),
+                                                 beat.job, int(completes), word))
 
     reference = Reference()
     table = [Entry(0, 0, 8, 0, 0, (0, 0), (0, 0), (0, 0)) for _ in range(16)]

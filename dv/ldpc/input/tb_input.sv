@@ -5,6 +5,8 @@ module tb_input;
   parameter int unsigned NUM_CORES = 2;
   // Every offered beat must be taken in its cycle once the first codeword has been copied
   parameter bit PACE = 1'b0;
+  // Every offered beat must be taken in its cycle, from the first
+  parameter bit FULL_RATE = 1'b0;
   parameter int unsigned RELEASE_MAX = 60;
   // Cycles before a run that stopped making progress is failed
   parameter int unsigned TIMEOUT = 4_000_000;
@@ -267,6 +269,93 @@ module tb_input;
     end
   end
 
+  // tready is low only while two complete codewords wait for their copy, in a FLUSH cycle and in
+  // reset. Two exceptions are allowed: while the items not yet claimed fill the item queue (only
+  // the unit knows those), and in a job whose codewords may be three beats or shorter, from its
+  // first beat until three cycles after its last, while one of its beats is in flight.
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned ITEMS_MAX = 3;
+  localparam int unsigned SHORT_LIMIT = 97;
+  int unsigned held = 0;
+  int unsigned queue_low_cycles = 0;
+  int unsigned short_low_cycles = 0;
+  bit beat_completes = 1'b0;
+  bit queue_short;
+  bit port_short = 1'b0;
+  bit beat_short;
+  int unsigned since_short = 100;
+
+  function automatic bit may_be_short(job_entry_t entry);
+    code_t code;
+    code = '{length: entry.length, rate: entry.rate};
+    return int'(entry.shorten_base) + SHORT_LIMIT >= code_k(
+        code
+    ) && int'(entry.puncture_base) + SHORT_LIMIT >= code_n(
+        code
+    ) - code_k(
+        code
+    );
+  endfunction
+
+  // The buffer's write queue never has to drop a row
+  localparam int unsigned WRITE_QUEUE = 4;
+  int port_errors = 0;
+
+  always @(posedge clk) begin
+    int unsigned queued;
+    if (rst_n) begin
+      queue_short = int'(dut.occupancy_q) > QUEUE_DEPTH - ITEMS_MAX;
+      if (!regs_flush && held < 2 && !s_axis_llr_tready) begin
+        if (queue_short) begin
+          queue_low_cycles++;
+        end else if (port_short || since_short <= 3) begin
+          short_low_cycles++;
+        end else begin
+          $error("tready low with %0d complete codewords held", held);
+          port_errors++;
+        end
+      end
+      if (since_short < 100) since_short++;
+      if (s_axis_llr_tvalid && s_axis_llr_tready) begin
+        beat_short = s_axis_llr_tuser[IN_USER_W-1] ?
+            may_be_short(table_q[s_axis_llr_tuser[JOB_W-1:0]]) : port_short;
+        if (s_axis_llr_tuser[IN_USER_W-1]) port_short = beat_short;
+        if (beat_short) since_short = 1;
+      end
+      if (regs_flush) begin
+        held = 0;
+        port_short = 1'b0;
+      end else begin
+        if (s_axis_llr_tvalid && s_axis_llr_tready && beat_completes) held++;
+        if (input_core_start_valid != '0) held--;
+      end
+
+      queued = $countones(dut.u_buffer.queue_now_valid[WRITE_QUEUE-1:1]) +
+          $countones(dut.u_buffer.new_valid);
+      if (queued > WRITE_QUEUE) begin
+        $error("%0d rows for a write queue of %0d", queued, WRITE_QUEUE);
+        port_errors++;
+      end
+
+      // A row taken into the assembly or read by the copy has no write still waiting
+      for (int unsigned i = 0; i < WRITE_QUEUE; i++) begin
+        if (dut.u_buffer.queue_now_valid[i] && i > 0 && dut.u_buffer.shift &&
+            dut.u_buffer.merge_repeat_q &&
+            dut.u_buffer.queue_now[i].half == dut.u_buffer.pair_half_q &&
+            dut.u_buffer.queue_now[i].row == dut.u_buffer.row_q) begin
+          $error("row %0d entered the assembly before its write", dut.u_buffer.row_q);
+          port_errors++;
+        end
+        if (dut.u_buffer.queue_now_valid[i] && dut.u_buffer.copy_read &&
+            dut.u_buffer.queue_now[i].half == dut.u_buffer.copy_half_q &&
+            dut.u_buffer.queue_now[i].row == dut.u_buffer.copy_read_q) begin
+          $error("row %0d copied before its write", dut.u_buffer.copy_read_q);
+          port_errors++;
+        end
+      end
+    end
+  end
+
   initial begin
     repeat (TIMEOUT) @(posedge clk);
     $fatal(1, "FAIL: no end after %0d cycles, %0d of %0d items claimed", TIMEOUT, claimed,
@@ -284,6 +373,7 @@ module tb_input;
     int unsigned last;
     int unsigned first;
     int unsigned job;
+    int unsigned completes;
     logic [IN_DATA_W-1:0] data;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -322,15 +412,16 @@ module tb_input;
             repeat_extra: COUNT_W'(fields[10])
         };
       end else if (kind == "B") begin
-        code = $fscanf(fd, "%d %d %d %d %h", gap, last, first, job, data);
+        code = $fscanf(fd, "%d %d %d %d %d %h", gap, last, first, job, completes, data);
         repeat (gap) @(negedge clk);
         s_axis_llr_tvalid = 1'b1;
         s_axis_llr_tdata  = data;
         s_axis_llr_tlast  = last[0];
         s_axis_llr_tuser  = {first[0], JOB_W'(job)};
+        beat_completes    = completes[0];
         // tready is sampled once it has settled after the falling edge
         #1;
-        if (PACE && copied_once && !s_axis_llr_tready) begin
+        if ((FULL_RATE || PACE && copied_once) && !s_axis_llr_tready) begin
           $error("beat not taken in the cycle it was offered");
           errors++;
         end
@@ -343,6 +434,7 @@ module tb_input;
         s_axis_llr_tdata  = '0;
         s_axis_llr_tlast  = 1'b0;
         s_axis_llr_tuser  = '0;
+        beat_completes    = 1'b0;
       end else if (kind == "H") begin
         code = $fscanf(fd, "%d", index);
         while (claimed != index || loading_q != '0) @(negedge clk);
@@ -405,6 +497,9 @@ module tb_input;
     end
     $display("%0d items, %0d codewords copied, %0d framing and %0d configuration errors", claimed,
              started, framing_count, config_count);
+    $display("%0d cycles of tready low for item queue room, %0d in jobs of short codewords",
+             queue_low_cycles, short_low_cycles);
+    errors += port_errors;
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

@@ -15,13 +15,14 @@ LDPC_INPUT_SRC := rtl/ldpc/lsd_ldpc_pkg.sv rtl/ldpc/lsd_ldpc_ram.sv rtl/ldpc/lsd
 LDPC_INPUT_GEN := $(PYTHON) dv/ldpc/input/gen_input_cases.py
 
 LDPC_INPUT_TESTS := ldpc_input_random ldpc_input_errors ldpc_input_flush ldpc_input_one_core \
-  ldpc_input_pace
+  ldpc_input_pace ldpc_input_full_rate
 TESTS += $(LDPC_INPUT_TESTS)
 LDPC_TESTS += $(LDPC_INPUT_TESTS)
 
 .PHONY: $(addprefix test-,$(LDPC_INPUT_TESTS))
 
-# Builds: two cores, one core, and two cores with the acceptance check of the paced input
+# Builds: two cores, one core, two cores with the acceptance check of the paced input, and two
+# cores that must take a beat in every cycle
 $(LDPC_INPUT_BUILD)/cores2/tb: $(LDPC_INPUT_SRC)
 	mkdir -p $(LDPC_INPUT_BUILD)
 	$(VERILATOR) $(LDPC_INPUT_VFLAGS) -Mdir $(LDPC_INPUT_BUILD)/cores2 -o tb $(LDPC_LINT_VLT) \
@@ -36,6 +37,11 @@ $(LDPC_INPUT_BUILD)/pace/tb: $(LDPC_INPUT_SRC)
 	mkdir -p $(LDPC_INPUT_BUILD)
 	$(VERILATOR) $(LDPC_INPUT_VFLAGS) -Mdir $(LDPC_INPUT_BUILD)/pace -o tb $(LDPC_LINT_VLT) \
 	  $(LDPC_INPUT_SRC) --top-module tb_input -GNUM_CORES=2 -GPACE=1 -GRELEASE_MAX=400
+
+$(LDPC_INPUT_BUILD)/full/tb: $(LDPC_INPUT_SRC)
+	mkdir -p $(LDPC_INPUT_BUILD)
+	$(VERILATOR) $(LDPC_INPUT_VFLAGS) -Mdir $(LDPC_INPUT_BUILD)/full -o tb $(LDPC_LINT_VLT) \
+	  $(LDPC_INPUT_SRC) --top-module tb_input -GNUM_CORES=2 -GFULL_RATE=1 -GRELEASE_MAX=60
 
 # $(call ldpc_input_run,name,build,generator options,seed). Tests that share a build wait on its lock.
 define ldpc_input_run
@@ -62,3 +68,6 @@ test-ldpc_input_one_core:
 
 test-ldpc_input_pace:
 	$(call ldpc_input_run,ldpc_input_pace,pace,--jobs 12 --plain --lengths 2 --gap 8,44)
+
+test-ldpc_input_full_rate:
+	$(call ldpc_input_run,ldpc_input_full_rate,full,--jobs 12 --plain --lengths 2 --gap 0,46)
