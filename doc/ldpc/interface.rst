@@ -67,7 +67,10 @@ codeword, and the last beat of each codeword holds 24 LLRs and 8 ignored lanes.
 s_axis_llr_tready is low while both halves of the input buffer hold codewords that have not yet
 been copied into a slot, while six or more complete codewords and markers wait for their slots
 (the input unit queues eight, and one beat can add three), in the cycle after a FLUSH request, and
-in reset.
+in reset. In a job whose entry has a shortening of at least k - 97 and a puncturing of at least
+n - k - 97, so that a codeword can take three beats or fewer, the input also takes one beat at a
+time and holds tready low while the previous beat is still in its three-stage beat pipeline.
+Otherwise a beat is taken in every cycle.
 
 Output stream
 -------------

@@ -39,6 +39,19 @@ point to the slot after it, or stay at the output pointer when no item was being
 a core's done report in the cycle of the flush request is dropped, and a release in that cycle
 completes.
 
+The input unit
+--------------
+
+Beats pass a three-stage pipeline in which the framing decides what each beat holds (the job's
+lengths for the codeword, with or without its extra shortened, punctured or repeated bit, are
+worked out beside it) and places its lanes. Each half of the input buffer holds one codeword in
+transmitted order, 24 rows of 81 LLRs, so a beat lands at one offset and runs into the next row.
+The repetition's read-modify-write runs a row ahead: the next row is read early, with a bypass
+from the row write queue, and rows 0 and 1 are kept in registers for the wrap, so no repetition
+stalls the input. The copy cuts each block column out of a two-row window of the transmitted
+word, puts 127 in the shortened lanes and 0 in the punctured lanes, and loads one row a cycle.
+A codeword is in the item queue 6 cycles after its last beat's handshake.
+
 The core
 --------
 
