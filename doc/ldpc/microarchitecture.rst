@@ -308,3 +308,7 @@ State sets          3 x 81 x 23 bits        flops                       Every la
 
 A core therefore has 87 ``fakeregfile_32x46`` and 13 ``fakeregfile_128x64`` macros, about 10,750
 square micrometres of macro area.
+
+The input buffer has one ``lsd_ldpc_ram`` of 24 x 648 bits for each half, so the copy out of one
+half never waits for the fill of the other. Each is a row of 15 ``fakeregfile_32x46``, 30 in all.
+With two cores the decoder holds 230 macros.
