@@ -22,7 +22,7 @@ MAX_JOBS = 3
 
 # Every copy holds the build entry points and the decoder's RTL, models and RAM models
 COMMON = ["Makefile", "tools", "rtl/ldpc", "dv/scripts", "dv/known_failures.txt",
-          "dv/ldpc/ldpc.mk", "dv/ldpc/ram", "dv/ldpc/model"]
+          "dv/ldpc/ldpc.mk", "dv/ldpc/formal/formal.mk", "dv/ldpc/ram", "dv/ldpc/model"]
 
 # Per catching test: its own folders beyond the common ones, and the simulation binary of the
 # first configuration it runs. That binary is built before the test, so a build failure is never
