@@ -5,7 +5,8 @@ COV_DIR := $(BUILD)/coverage
 COV_TREE := $(COV_DIR)/tree
 COV_DATA := $(COV_DIR)/data
 # Tests that build no simulation model add nothing to the figures, and the mutant runs measure
-# deliberately broken tests
+# deliberately broken tests. The decoder's tests run outside the copy, and its coverage is not
+# measured yet.
 COV_SKIP := jobs_lint jobs_header qr_lint qr_bound backend_lint model_selfcheck model_qr_bound \
   mutants_% ldpc_%
 COV_TESTS = $(filter-out $(COV_SKIP),$(TESTS))
@@ -30,7 +31,7 @@ coverage-run: coverage-tree
 	COVERAGE_VERILATOR='$(VERILATOR)' COVERAGE_DATA=$(abspath $(COV_DATA)) \
 	  $(MAKE) --no-print-directory -C $(COV_TREE) -k \
 	  VERILATOR=$(abspath $(COV_TREE))/dv/coverage/verilator_cov.sh \
-	  $(TEST_MODELS) $(addprefix test-,$(COV_TESTS)); \
+	  $(filter-out ldpc-%,$(TEST_MODELS)) $(addprefix test-,$(COV_TESTS)); \
 	echo "coverage: tests took $$(( $$(date +%s) - start )) s"
 
 coverage-tests: coverage-run
