@@ -4,7 +4,7 @@ LDPC_MUTANT_UNITS := datapath units core input
 LDPC_MUTANT_RUN := $(PYTHON) dv/ldpc/mutants/run.py
 
 # A unit joins the regression once its own tests pass
-LDPC_MUTANT_TESTS := datapath units core
+LDPC_MUTANT_TESTS := datapath units core input
 
 TESTS += $(addprefix ldpc_mutants_,$(LDPC_MUTANT_TESTS))
 LDPC_TESTS += $(addprefix ldpc_mutants_,$(LDPC_MUTANT_TESTS))
