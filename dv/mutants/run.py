@@ -46,7 +46,8 @@ MAKE_VARIABLES = [
     "OPT_GLOBAL=-O0",
 ]
 
-COPIED = ["Makefile", "tools", "rtl", "sw", "dv/scripts", "dv/model", "dv/known_failures.txt"]
+COPIED = ["Makefile", "tools", "rtl", "sw", "dv/scripts", "dv/model", "dv/known_failures.txt",
+          "dv/ldpc/ldpc.mk", "dv/ldpc/formal/formal.mk"]
 
 
 def test_dir(test):
