@@ -339,6 +339,12 @@ module lsd_ldpc_seq_formal
     return sum[SET_W-1:0];
   endfunction
 
+  // Distance of a set from the one that writes next, in selection order
+  function automatic logic [SET_W-1:0] ring_distance(input logic [SET_W-1:0] base,
+                                                     input logic [SET_W-1:0] set);
+    return (set >= base) ? set - base : set + SET_W'(STATE_SETS) - base;
+  endfunction
+
   // A table entry outside every code reads as zero, and no real entry is zero
   function automatic logic entry_real(input circulant_t entry);
     return {entry.column, entry.shift, entry.layer, entry.position, entry.layer_last,
@@ -451,6 +457,19 @@ module lsd_ldpc_seq_formal
           if (!set_done_next[k]) begin
             assert (layer_open && reading_set == SET_W'(k));
           end
+          if (set_done_next[k] &&
+              (dut.set_record_q[k].final_iteration || dut.set_record_q[k].early_check)) begin
+            assert (dut.slot_waiting_q[set_slot_next[k]] || !dut.slot_reads_left_q[set_slot_next[k]]);
+            assert (!dut.set_record_q[k].final_iteration || !dut.slot_reads_left_q[set_slot_next[k]]);
+            for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
+              if (WEIGHT_W'(p + 1) == set_reads_next[k]) assert (table_set[k][p].code_last);
+            end
+            for (int unsigned m = 0; m < STATE_SETS; m++) begin
+              if (m != k && held_next[m] && set_slot_next[m] == set_slot_next[k]) begin
+                assert (ring_distance(write_set, SET_W'(m)) < ring_distance(write_set, SET_W'(k)));
+              end
+            end
+          end
           for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
             if (WEIGHT_W'(p) < set_reads_next[k]) begin
               assert (entry_real(table_set[k][p]));
@@ -481,6 +500,7 @@ module lsd_ldpc_seq_formal
       // The layer being read
       if (layer_open) begin
         assert (reading_set < SET_W'(STATE_SETS));
+        assert (reading_set == ring(write_set, int'(held_count) - 1));
         assert (held_next[reading_set] && !set_done_next[reading_set]);
         assert (set_slot_next[reading_set] == reading_slot);
         assert (set_code_next[reading_set] == dut.slot_cfg_q[reading_slot].code);
@@ -488,7 +508,8 @@ module lsd_ldpc_seq_formal
                 set_first_next[reading_set] + EDGE_W'(set_reads_next[reading_set]));
       end
       if (dut.reading_q) begin
-        assert (dut.slot_active_q[reading_slot]);
+        assert (dut.slot_active_q[reading_slot] && dut.slot_reads_left_q[reading_slot] &&
+                !dut.slot_waiting_q[reading_slot]);
       end
 
       // Each active slot's next read is the table entry of its edge
