@@ -69,7 +69,11 @@ module lsd_qr_mul #(
   end
 
   // The +1 of each negated row goes in below bit X_W, where the offsets have no bits, so both
-  // share one word. This needs Y_W < X_W + 3.
+  // share one word. The top digit's +1 sits at bit 2 * DIGITS - 2, which must stay below X_W.
+  if (2 * DIGITS > X_W + 1) begin : g_width_check
+    $error("lsd_qr_mul: Y_W rounded up to even must not exceed X_W + 1");
+  end
+
   function automatic logic [PROD_W-1:0] correction_word(input logic [DIGITS-1:0] neg_bits);
     logic [PROD_W-1:0] word;
     word = ROW_OFFSETS;
