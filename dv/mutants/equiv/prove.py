@@ -12,6 +12,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -109,6 +110,22 @@ def yosys(script, path, log):
                               stderr=handle).returncode == 0
 
 
+def stop_session(leader):
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(os.path.join("/proc", entry, "stat")) as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[3]) == leader:
+            try:
+                os.kill(int(entry), signal.SIGKILL)
+            except OSError:
+                pass
+
+
 def prove_step(work, k, depth, unmatched, gate_step, gate_env, timeout):
     """Returns 'equivalent' or the reason the proof did not close."""
     folder = os.path.join(work, "k%d" % k)
@@ -139,17 +156,22 @@ def prove_step(work, k, depth, unmatched, gate_step, gate_env, timeout):
 
     with open(os.path.join(folder, "joined.sby"), "w") as handle:
         handle.write(SBY.format(depth=depth, design=design))
-    try:
-        result = subprocess.run(["sby", "-f", "joined.sby"], cwd=folder, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "time-out"
-    with open(os.path.join(folder, "sby.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
+    # sby starts every engine in a process group of its own, so on a time-out we stop the whole
+    # session that sby leads, or its solvers would run on
+    with subprocess.Popen(["sby", "-f", "joined.sby"], cwd=folder, stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True, start_new_session=True) as proof:
+        try:
+            output, _ = proof.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            stop_session(proof.pid)
+            proof.communicate()
+            return "time-out"
     log = os.path.join(folder, "sby.log")
-    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+    with open(log, "w") as handle:
+        handle.write(output)
+    if proof.returncode == 0 and "DONE (PASS" in output:
         return "equivalent"
-    if "DONE (FAIL" in result.stdout:
+    if "DONE (FAIL" in output:
         return "not equivalent, see %s" % log
     return "not proved, see %s" % log
 
@@ -172,7 +194,8 @@ def main():
         sys.exit("error: row %s is not a row of %s" % (args.row, STEP_FILE))
     depth, unmatched = read_config(args.row, args.config)
 
-    work = args.work or os.path.join(ROOT, "build", "mutants", "equiv", args.row)
+    # sby runs in the step's own folder, so every path it is given must be absolute
+    work = os.path.abspath(args.work or os.path.join(ROOT, "build", "mutants", "equiv", args.row))
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
