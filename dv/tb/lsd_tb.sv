@@ -1102,13 +1102,14 @@ module lsd_tb;
       end
     end
 
-    // Steady-state rate over the second half of the epoch
-    if (exact && count >= 64) begin
-      int  first = count / 2;
-      real rate = real'(accept[count-1] - accept[first]) / real'(count - 1 - first);
+    // Steady-state rate over the second half of the vectors taken, which a flush can cut short
+    if (exact && accept.size() >= 64) begin
+      int  taken = accept.size();
+      int  first = taken / 2;
+      real rate = real'(accept[taken-1] - accept[first]) / real'(taken - 1 - first);
       $display(
           "lsd_tb: epoch %0d accepts one vector every %0.3f cycles over vectors %0d to %0d, %0.2f million vectors per second at 400 MHz",
-          e, rate, first, count - 1, 400.0 / rate);
+          e, rate, first, taken - 1, 400.0 / rate);
       if (required_rate > 0 && rate != real'(required_rate))
         fail($sformatf(
              "epoch %0d throughput expected one vector every %0d cycles got %0.3f",
