@@ -23,7 +23,8 @@ $(LDPC_DATAPATH_BUILD)/cn/tb: rtl/ldpc/lsd_ldpc_pkg.sv rtl/ldpc/lsd_ldpc_cn.sv \
 	  $(LDPC_LINT_VLT) $^ --top-module tb_cn
 
 LDPC_DATAPATH_APP_MEM_SRC := rtl/ldpc/lsd_ldpc_pkg.sv rtl/ldpc/lsd_ldpc_ram.sv \
-  rtl/ldpc/lsd_ldpc_ram_checker.sv rtl/ldpc/lsd_ldpc_app_mem.sv dv/ldpc/ram/fakeregfile_32x46.sv \
+  rtl/ldpc/lsd_ldpc_ram_checker.sv rtl/ldpc/lsd_ldpc_app_mem.sv \
+  dv/ldpc/ram/lsd_ldpc_regfile_model.sv dv/ldpc/ram/fakeregfile_32x46.sv \
   dv/ldpc/ram/fakeregfile_64x64.sv dv/ldpc/ram/fakeregfile_128x64.sv \
   dv/ldpc/datapath/tb_app_mem.sv
 
@@ -51,8 +52,8 @@ test-ldpc_datapath_cn:
 # rows. Each shape is its own build, named by depth and width.
 LDPC_DATAPATH_RAM_SHAPES := 32x100 24x810 184x81 128x810 64x128
 LDPC_DATAPATH_RAM_SRC := rtl/ldpc/lsd_ldpc_ram.sv rtl/ldpc/lsd_ldpc_ram_checker.sv \
-  dv/ldpc/ram/fakeregfile_32x46.sv dv/ldpc/ram/fakeregfile_64x64.sv \
-  dv/ldpc/ram/fakeregfile_128x64.sv dv/ldpc/datapath/tb_ram.sv
+  dv/ldpc/ram/lsd_ldpc_regfile_model.sv dv/ldpc/ram/fakeregfile_32x46.sv \
+  dv/ldpc/ram/fakeregfile_64x64.sv dv/ldpc/ram/fakeregfile_128x64.sv dv/ldpc/datapath/tb_ram.sv
 
 $(LDPC_DATAPATH_BUILD)/ram_%/tb: $(LDPC_DATAPATH_RAM_SRC)
 	mkdir -p $(LDPC_DATAPATH_BUILD)
@@ -79,8 +80,9 @@ LDPC_DATAPATH_SRC := rtl/ldpc/lsd_ldpc_pkg.sv rtl/ldpc/lsd_ldpc_ram.sv rtl/ldpc/
   rtl/ldpc/lsd_ldpc_cn.sv rtl/ldpc/lsd_ldpc_update.sv rtl/ldpc/lsd_ldpc_msg_mem.sv \
   rtl/ldpc/lsd_ldpc_app_mem.sv rtl/ldpc/lsd_ldpc_q_fifo.sv rtl/ldpc/lsd_ldpc_datapath.sv \
   rtl/ldpc/lsd_ldpc_ram_checker.sv rtl/ldpc/lsd_ldpc_datapath_checker.sv \
-  dv/ldpc/ram/fakeregfile_32x46.sv dv/ldpc/ram/fakeregfile_64x64.sv \
-  dv/ldpc/ram/fakeregfile_128x64.sv dv/ldpc/datapath/tb_datapath.sv
+  dv/ldpc/ram/lsd_ldpc_regfile_model.sv dv/ldpc/ram/fakeregfile_32x46.sv \
+  dv/ldpc/ram/fakeregfile_64x64.sv dv/ldpc/ram/fakeregfile_128x64.sv \
+  dv/ldpc/datapath/tb_datapath.sv
 
 $(LDPC_DATAPATH_BUILD)/datapath/tb: $(LDPC_DATAPATH_SRC)
 	mkdir -p $(LDPC_DATAPATH_BUILD)

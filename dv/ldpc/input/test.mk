@@ -6,8 +6,9 @@ LDPC_INPUT_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-init
   --build-jobs 2 -Wno-PROCASSINIT -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 LDPC_INPUT_RUN := +verilator+rand+reset+2
 LDPC_INPUT_SRC := rtl/ldpc/lsd_ldpc_pkg.sv rtl/ldpc/lsd_ldpc_ram.sv rtl/ldpc/lsd_ldpc_ram_checker.sv \
-  dv/ldpc/ram/fakeregfile_32x46.sv dv/ldpc/ram/fakeregfile_64x64.sv \
-  dv/ldpc/ram/fakeregfile_128x64.sv rtl/ldpc/lsd_ldpc_rate_match.sv rtl/ldpc/lsd_ldpc_framing.sv \
+  dv/ldpc/ram/lsd_ldpc_regfile_model.sv dv/ldpc/ram/fakeregfile_32x46.sv \
+  dv/ldpc/ram/fakeregfile_64x64.sv dv/ldpc/ram/fakeregfile_128x64.sv \
+  rtl/ldpc/lsd_ldpc_rate_match.sv rtl/ldpc/lsd_ldpc_framing.sv \
   rtl/ldpc/lsd_ldpc_input_buffer.sv rtl/ldpc/lsd_ldpc_input.sv rtl/ldpc/lsd_ldpc_regs.sv \
   rtl/ldpc/lsd_ldpc_dispatch.sv rtl/ldpc/lsd_ldpc_output.sv rtl/ldpc/lsd_ldpc_regs_checker.sv \
   rtl/ldpc/lsd_ldpc_dispatch_checker.sv rtl/ldpc/lsd_ldpc_output_checker.sv \

@@ -11,29 +11,19 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem_q[128];
-  logic [63:0] read_q;
-  logic read_done_q;
-  logic collision_q;
-
-  // A set mask bit writes its data bit
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem_q[waddr_in] <= (wdata_in & wmask_in) | (mem_q[waddr_in] & ~wmask_in);
-    end
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      read_q <= mem_q[raddr_in];
-    end
-    read_done_q <= ren_in;
-    collision_q <= ren_in && wen_in && (raddr_in == waddr_in);
-  end
-
-  // The output is defined only in the cycle after a read, and a read of the word written in the
-  // same cycle is undefined. We invert the word in both cases, so that a reader relying on either
-  // fails in simulation.
-  assign rdata_out = (read_done_q && !collision_q) ? read_q : ~read_q;
+  lsd_ldpc_regfile_model #(
+      .WORDS(128),
+      .BITS (64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
