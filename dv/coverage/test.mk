@@ -7,7 +7,7 @@ COV_DATA := $(COV_DIR)/data
 # Tests that build no simulation model add nothing to the figures, and the mutant runs measure
 # deliberately broken tests. The decoder's tests run outside the copy, and its coverage is not
 # measured yet.
-COV_SKIP := jobs_lint jobs_header qr_lint qr_bound backend_lint model_selfcheck model_qr_bound \
+COV_SKIP := jobs_lint jobs_header qr_lint qr_mul_limit qr_bound backend_lint model_selfcheck model_qr_bound \
   mutants_% ldpc_%
 COV_TESTS = $(filter-out $(COV_SKIP),$(TESTS))
 
