@@ -44,15 +44,16 @@ define equiv_rtl_job
 	$(call equiv_check,$(1))
 endef
 
-# A job of the routed netlist against the synthesized one, registers paired:
-# $(call equiv_layout_job,folder,top,synthesized netlist,routed netlist)
+# A job of the routed netlist against the synthesized one, registers paired unless the fifth
+# argument says otherwise:
+# $(call equiv_layout_job,folder,top,synthesized netlist,routed netlist[,job options])
 define equiv_layout_job
 	@mkdir -p $(1)/in
 	cp $(3) $(1)/in/synthesized.v
 	cp $(4) $(1)/in/netlist.v
 	$(PYTHON) tools/equiv_job.py --folder $(1) --golden in/synthesized.v --netlist in/netlist.v \
 	  --top $(2) --libs $(abspath $(SYNTH_LIBS)) --physical $(EQUIV_PHYSICAL) \
-	  --threads $(EQUIV_THREADS) --wall $(EQUIV_WALL) | tee $(1)/physical.txt
+	  --threads $(EQUIV_THREADS) --wall $(EQUIV_WALL) $(5) | tee $(1)/physical.txt
 	$(call equiv_check,$(1))
 endef
 
@@ -128,8 +129,28 @@ EQUIV_PARAMS.lsd_top := NUM_CORES=1
 
 .PHONY: $(addprefix equiv-part-,$(SYNTH_UNITS) lsd_top)
 
-$(addprefix equiv-part-,$(SYNTH_UNITS)): equiv-part-%:
+$(addprefix equiv-part-,$(filter-out lsd_qr,$(SYNTH_UNITS))): equiv-part-%:
 	$(call equiv_rtl_job,$(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/$*,$*,$(EQUIV_PARAMS.$*),$(EQUIV_SPLIT_NETLIST),$(EQUIV_WALL),$(EQUIV_SPLIT_RUN))
+
+# lsd_qr gets no answer against its RTL within the budget without a ladder of stages, and those of
+# the reduced top's run are of the whole lsd_top. So it is proved in two chained jobs through a
+# synthesis of lsd_qr alone from the same RTL (synth-qr). The unit's module is proved against that
+# netlist, then that netlist against the RTL with its own stages, both in mode replace. Registers
+# are free in the first job because the two runs merge and drop different ones, so they do not
+# pair one to one.
+EQUIV_QR_DIR := $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_qr
+EQUIV_QR_NETLIST := $(SYNTH_DIR)/lsd_qr/lsd_qr.v
+EQUIV_RTL_SOURCES := $(shell sed 's@//.*@@; s@#.*@@' $(RTL_F))
+
+# The standalone run is made again whenever an RTL source is newer than its stages
+$(SYNTH_DIR)/lsd_qr/stages/ladder.txt: $(EQUIV_RTL_SOURCES) $(RTL_F)
+	$(MAKE) --no-print-directory synth-qr
+
+equiv-part-lsd_qr: $(SYNTH_DIR)/lsd_qr/stages/ladder.txt
+	rm -rf $(EQUIV_QR_DIR)
+	$(call equiv_layout_job,$(EQUIV_QR_DIR)/netlists,lsd_qr,$(EQUIV_QR_NETLIST),$(EQUIV_SPLIT_NETLIST),--registers free)
+	$(call equiv_rtl_job,$(EQUIV_QR_DIR)/alone,lsd_qr,,$(EQUIV_QR_NETLIST),$(EQUIV_WALL),lsd_qr)
+	$(call equiv_result_of,$(EQUIV_SPLIT_RUN)/lsd_qr,netlists alone)
 
 equiv-part-lsd_top:
 	@mkdir -p $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in

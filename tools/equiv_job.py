@@ -34,6 +34,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, help="routed netlist, as the job names it")
     parser.add_argument("--golden", help="a synthesized netlist in place of the RTL reference")
+    parser.add_argument("--registers", choices=["paired", "free"], default="paired",
+                        help="against a netlist: paired one to one, or free under mode replace")
     parser.add_argument("--top", required=True)
     parser.add_argument("--libs", nargs="+", required=True)
     parser.add_argument("--physical", nargs="*", default=[], help="fill, tap and decap cells")
@@ -56,7 +58,8 @@ def main():
         sys.exit(f"{len(connected)} physical cells connect a net")
 
     # Against the RTL registers are free, since synthesis merges and drops them. Against the
-    # synthesized netlist they are paired, since the layout only buffers and resizes.
+    # synthesized netlist they are paired, since the layout only buffers and resizes. Two
+    # syntheses of one unit keep slightly different registers, so between them they are free.
     if args.golden:
         lines = [
             "input_paths:",
@@ -65,7 +68,7 @@ def main():
             f"verilog_design1_top: '{args.top}'",
             f"verilog_design2_top: '{args.top}'",
             f"liberty_files: {quoted(args.libs)}",
-            "registers: paired",
+            "registers: paired" if args.registers == "paired" else "mode: replace",
             "clock: ['clk']",
         ]
     else:
