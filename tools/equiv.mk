@@ -140,7 +140,8 @@ $(addprefix equiv-part-,$(filter-out lsd_qr,$(SYNTH_UNITS))): equiv-part-%:
 # pair one to one.
 EQUIV_QR_DIR := $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_qr
 EQUIV_QR_NETLIST := $(SYNTH_DIR)/lsd_qr/lsd_qr.v
-EQUIV_RTL_SOURCES := $(shell sed 's@//.*@@; s@#.*@@' $(RTL_F))
+# Mutant copies of the decoder carry no detector file list, so it is read only where it exists
+EQUIV_RTL_SOURCES := $(if $(wildcard $(RTL_F)),$(shell sed 's@//.*@@; s@#.*@@' $(RTL_F)))
 
 # The standalone run is made again whenever an RTL source is newer than its stages
 $(SYNTH_DIR)/lsd_qr/stages/ladder.txt: $(EQUIV_RTL_SOURCES) $(RTL_F)
