@@ -12,7 +12,6 @@ import concurrent.futures
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
@@ -20,6 +19,7 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, ".."))
 from draw import ROOT, read_table  # noqa: E402
+from sby_session import run_sby  # noqa: E402
 
 STEP_FILE = "rtl/lsd_qr_step.sv"
 PACKAGES = ["rtl/lsd_pkg.sv", "rtl/lsd_qr_pkg.sv", "rtl/lsd_qr_mul.sv"]
@@ -110,22 +110,6 @@ def yosys(script, path, log):
                               stderr=handle).returncode == 0
 
 
-def stop_session(leader):
-    for entry in os.listdir("/proc"):
-        if not entry.isdigit():
-            continue
-        try:
-            with open(os.path.join("/proc", entry, "stat")) as handle:
-                fields = handle.read().rsplit(")", 1)[1].split()
-        except OSError:
-            continue
-        if int(fields[3]) == leader:
-            try:
-                os.kill(int(entry), signal.SIGKILL)
-            except OSError:
-                pass
-
-
 def prove_step(work, k, depth, unmatched, gate_step, gate_env, timeout):
     """Returns 'equivalent' or the reason the proof did not close."""
     folder = os.path.join(work, "k%d" % k)
@@ -156,20 +140,13 @@ def prove_step(work, k, depth, unmatched, gate_step, gate_env, timeout):
 
     with open(os.path.join(folder, "joined.sby"), "w") as handle:
         handle.write(SBY.format(depth=depth, design=design))
-    # sby starts every engine in a process group of its own, so on a time-out we stop the whole
-    # session that sby leads, or its solvers would run on
-    with subprocess.Popen(["sby", "-f", "joined.sby"], cwd=folder, stdout=subprocess.PIPE,
-                          stderr=subprocess.STDOUT, text=True, start_new_session=True) as proof:
-        try:
-            output, _ = proof.communicate(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            stop_session(proof.pid)
-            proof.communicate()
-            return "time-out"
     log = os.path.join(folder, "sby.log")
-    with open(log, "w") as handle:
-        handle.write(output)
-    if proof.returncode == 0 and "DONE (PASS" in output:
+    code = run_sby("joined.sby", folder, timeout, log)
+    if code is None:
+        return "time-out"
+    with open(log) as handle:
+        output = handle.read()
+    if code == 0 and "DONE (PASS" in output:
         return "equivalent"
     if "DONE (FAIL" in output:
         return "not equivalent, see %s" % log

@@ -12,6 +12,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.dirname(HERE))
 from draw import ROOT, read_table  # noqa: E402
 from run import anchor  # noqa: E402
+sys.path.insert(0, os.path.join(ROOT, "dv", "mutants", "equiv"))
+from sby_session import run_sby  # noqa: E402
 
 PACKAGE = os.path.join(ROOT, "rtl", "ldpc", "lsd_ldpc_pkg.sv")
 # The miter reads this define to drop its assumptions
@@ -76,11 +78,7 @@ def sby_file(path, row, sources, free):
 def sby(work, name, timeout):
     """Runs one proof and returns PASS, FAIL or the reason it gave neither."""
     log = os.path.join(work, name + ".log")
-    try:
-        with open(log, "w") as handle:
-            subprocess.run(["sby", "-f", name + ".sby"], cwd=work, stdout=handle,
-                           stderr=subprocess.STDOUT, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    if run_sby(name + ".sby", work, timeout, log) is None:
         return "time-out"
     with open(log) as handle:
         text = handle.read()
