@@ -29,14 +29,14 @@ define equiv_inputs
 	  || echo "equivalence: the stages come from another synthesis run, and only guide the search"
 endef
 
-# A job against the RTL: $(call equiv_rtl_job,folder,top,parameters,netlist,wall,name)
+# A job against the RTL: $(call equiv_rtl_job,folder,top,parameters,netlist,wall,name[,ref options])
 # The checker refuses inputs in its own folder and paths through links, so they are copied
 # into in/ below the folder it runs in.
 define equiv_rtl_job
 	@mkdir -p $(1)/in
 	cp $(4) $(1)/in/netlist.v
 	cp -r $(SYNTH_DIR)/$(6)/stages $(1)/in/stages
-	$(GATESYN) ref --top $(2) $(addprefix -G ,$(3)) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	$(GATESYN) ref --top $(2) $(addprefix -G ,$(3)) $(7) $(addprefix --lib ,$(SYNTH_LIBS)) \
 	  -o $(1)/in/ref.v --findings $(1)/in/findings.txt -f $(RTL_F) > $(1)/ref.log 2>&1
 	$(PYTHON) tools/equiv_job.py --folder $(1) --netlist in/netlist.v --top $(2) \
 	  --libs $(abspath $(SYNTH_LIBS)) --physical $(EQUIV_PHYSICAL) --threads $(EQUIV_THREADS) \
@@ -83,22 +83,11 @@ define equiv_result_of
 	@test "$$(cat $(EQUIV_DIR)/$(1)/result)" = PASS
 endef
 
-# The unit's result, PASS only if every job of it passed
-define equiv_result
-	@cat $(EQUIV_DIR)/$(1)/*/result 2>/dev/null | sort -u | \
-	  { read first; read second; test "$$first" = PASS -a -z "$$second"; } \
-	  && echo PASS > $(EQUIV_DIR)/$(1)/result || echo FAIL > $(EQUIV_DIR)/$(1)/result
-	@cat $(EQUIV_DIR)/$(1)/*/runtime.txt 2>/dev/null | awk '{ s += $$2 } END { print "wall", s, "s" }' \
-	  > $(EQUIV_DIR)/$(1)/runtime.txt
-	@echo "equivalence $(1): $$(cat $(EQUIV_DIR)/$(1)/result)"
-	@test "$$(cat $(EQUIV_DIR)/$(1)/result)" = PASS
-endef
-
 # One job for each unit, the routed netlist against the RTL
 define equiv_unit
 	$(call equiv_inputs,$(1),$(2),$(4))
 	$(call equiv_rtl_job,$(EQUIV_DIR)/$(1)/rtl,$(2),$(3),$(EQUIV_LAYOUTS)/$(1)/base/6_final.v,$(EQUIV_WALL),$(1))
-	$(call equiv_result,$(1))
+	$(call equiv_result_of,$(1),rtl)
 endef
 
 # The reduced top is too large for one job. Its synthesized netlist, the layout's own input, is
@@ -109,7 +98,7 @@ define equiv_split
 	  { echo "equivalence: no synthesized netlist $(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v"; exit 1; }
 	$(call equiv_layout_job,$(EQUIV_DIR)/$(1)/layout,$(2),$(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v,$(EQUIV_LAYOUTS)/$(1)/base/6_final.v)
 	$(call equiv_rtl_job,$(EQUIV_DIR)/$(1)/synthesis,$(2),$(3),$(EQUIV_LAYOUTS)/$(1)/base/1_2_yosys.v,$(EQUIV_TOP_WALL),$(1))
-	$(call equiv_result,$(1))
+	$(call equiv_result_of,$(1),layout synthesis)
 endef
 
 equiv-lsd_top_1:
@@ -153,21 +142,13 @@ equiv-part-lsd_qr: $(SYNTH_DIR)/lsd_qr/stages/ladder.txt
 	$(call equiv_rtl_job,$(EQUIV_QR_DIR)/alone,lsd_qr,,$(EQUIV_QR_NETLIST),$(EQUIV_WALL),lsd_qr)
 	$(call equiv_result_of,$(EQUIV_SPLIT_RUN)/lsd_qr,netlists alone)
 
+EQUIV_TOP_PART_DIR := $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top
+
 equiv-part-lsd_top:
-	@mkdir -p $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in
-	$(PYTHON) tools/netlist_drop.py $(EQUIV_SPLIT_NETLIST) \
-	  $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in/netlist.v --drop $(SYNTH_UNITS)
-	cp -r $(SYNTH_DIR)/$(EQUIV_SPLIT_RUN)/stages $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in/stages
-	$(GATESYN) ref --top lsd_top $(addprefix -G ,$(EQUIV_PARAMS.lsd_top)) \
-	  $(addprefix --blackbox ,$(SYNTH_UNITS)) $(addprefix --lib ,$(SYNTH_LIBS)) \
-	  -o $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in/ref.v \
-	  --findings $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/in/findings.txt -f $(RTL_F) \
-	  > $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/ref.log 2>&1
-	$(PYTHON) tools/equiv_job.py --folder $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top \
-	  --netlist in/netlist.v --top lsd_top --libs $(abspath $(SYNTH_LIBS)) \
-	  --physical $(EQUIV_PHYSICAL) --threads $(EQUIV_THREADS) --wall $(EQUIV_WALL) \
-	  | tee $(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top/physical.txt
-	$(call equiv_check,$(EQUIV_DIR)/$(EQUIV_SPLIT_RUN)/lsd_top)
+	@mkdir -p $(EQUIV_TOP_PART_DIR)
+	$(PYTHON) tools/netlist_drop.py $(EQUIV_SPLIT_NETLIST) $(EQUIV_TOP_PART_DIR)/own_logic.v \
+	  --drop $(SYNTH_UNITS)
+	$(call equiv_rtl_job,$(EQUIV_TOP_PART_DIR),lsd_top,$(EQUIV_PARAMS.lsd_top),$(EQUIV_TOP_PART_DIR)/own_logic.v,$(EQUIV_WALL),$(EQUIV_SPLIT_RUN),$(addprefix --blackbox ,$(SYNTH_UNITS)))
 
 equiv-lsd_top_1_units:
 	$(call equiv_inputs,lsd_top_1_units,lsd_top,synth-top-1-units)
