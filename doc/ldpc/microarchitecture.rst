@@ -231,7 +231,8 @@ core_output_read_bits          bit_rows_t per core    rows column to column + 4,
 =============================  =====================  ======================================================
 
 The hard decisions of a slot are stable from its done report until the next row is loaded into
-it.
+it. A read of column c returns the rows of columns c to c + 4, and a row past column 23 (from a
+read of column 20 or later) reads zero in every lane.
 
 Input, dispatch, output and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

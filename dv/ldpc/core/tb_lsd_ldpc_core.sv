@@ -22,10 +22,7 @@ module tb_lsd_ldpc_core;
   decode_status_t done_status;
   logic read_slot = 1'b0;
   logic [COLUMN_W-1:0] read_column = '0;
-  // Only the row of the read column is checked here
-  /* verilator lint_off UNUSEDSIGNAL */
   bit_rows_t read_bits;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   lsd_ldpc_core dut (
       .clk(clk),
@@ -82,6 +79,8 @@ module tb_lsd_ldpc_core;
   int        cycle = -1;
   int        active                  [SLOTS_PER_CORE] = '{-1, -1};
   int        reads_checked = 0;
+  int        rows_checked = 0;
+  int        zero_rows_checked = 0;
   int        dones_checked = 0;
   string     test_name = "ldpc_core";
 
@@ -249,21 +248,41 @@ module tb_lsd_ldpc_core;
       end
     end
 
-    // Hard decisions of the read in the previous cycle
+    // Hard decisions of the read in the previous cycle, all five rows. Row r holds column
+    // column + r, and a row past the last column reads zero in every lane.
     if (pending_read_id >= 0) begin
       codeword_t c;
       c = codewords[pending_read_id];
       reads_checked++;
-      for (int lane = 0; lane < c.z; lane++) begin
-        if (read_bits[0][lane] !== c.bits[pending_read_column][lane]) begin
-          fail(pending_read_id, $sformatf(
-               "bit %0d (column %0d lane %0d) = %0d",
-               c.z * pending_read_column + lane,
-               pending_read_column,
-               lane,
-               c.bits[pending_read_column][lane]
-               ), $sformatf("%0d", read_bits[0][lane]));
-          break;
+      for (int r = 0; r < int'(BITS_READ_ROWS); r++) begin
+        int column;
+        column = pending_read_column + r;
+        if (column >= int'(BLOCK_COLUMNS)) begin
+          zero_rows_checked++;
+          if (read_bits[r] !== '0) begin
+            fail(pending_read_id, $sformatf(
+                 "row %0d of the read of column %0d (past column %0d) zero",
+                 r,
+                 pending_read_column,
+                 BLOCK_COLUMNS - 1
+                 ), $sformatf("%h", read_bits[r]));
+          end
+          continue;
+        end
+        rows_checked++;
+        for (int lane = 0; lane < c.z; lane++) begin
+          if (read_bits[r][lane] !== c.bits[column][lane]) begin
+            fail(pending_read_id, $sformatf(
+                 "row %0d of the read of column %0d: bit %0d (column %0d lane %0d) = %0d",
+                 r,
+                 pending_read_column,
+                 c.z * column + lane,
+                 column,
+                 lane,
+                 c.bits[column][lane]
+                 ), $sformatf("%0d", read_bits[r][lane]));
+            break;
+          end
         end
       end
       pending_read_id = -1;
@@ -362,13 +381,16 @@ module tb_lsd_ldpc_core;
       end
     end
     if (actions.size() != 0) fail(-1, "every action played", "actions left");
+    if (rows_checked == 0 || zero_rows_checked == 0) fail(-1, "rows and zero rows read", "none");
     if (errors != 0) begin
       $display("FAIL test=%s: %0d errors, %0d dones and %0d reads checked", test_name, errors,
                dones_checked, reads_checked);
       $fatal(1);
     end
-    $display("PASS test=%s: %0d codewords, %0d dones and %0d reads checked in %0d cycles",
-             test_name, num_codewords, dones_checked, reads_checked, end_cycle + 1);
+    $display(
+        "PASS test=%s: %0d codewords, %0d dones and %0d reads checked (%0d rows, %0d past the last column) in %0d cycles",
+        test_name, num_codewords, dones_checked, reads_checked, rows_checked, zero_rows_checked,
+        end_cycle + 1);
     $finish;
   end
 
