@@ -132,8 +132,9 @@ module lsd_ldpc_regs_checker
   a_enable_with_select :
   assert property (penable |-> psel);
 
+  // Case equality, because pwdata of a read may be X and then stays X
   a_stable_in_access :
-  assert property (setup_past_q |-> {paddr, pwrite, pwdata, pstrb, psel} == request_past_q);
+  assert property (setup_past_q |-> {paddr, pwrite, pwdata, pstrb, psel} === request_past_q);
 
   // FLUSH is a pulse that follows a write of 1 to CTRL
   a_flush_after_write :
