@@ -6,6 +6,7 @@ LDPC_CHAIN_SEED ?= 1
 LDPC_CHAIN_ARGS ?=
 LDPC_CHAIN_TIMEOUT ?= 400000
 LDPC_CHAIN_BUILD_JOBS ?= 2
+LDPC_CHAIN_TESTS :=
 
 # The detector is built with two cores and 64 subcarriers, as in its own reduced tests, to keep
 # the build short
@@ -59,10 +60,14 @@ ldpc-chain-sim:
 	  +case=$(LDPC_CHAIN_CASES)/$(LDPC_CHAIN_CASE) +test=$(LDPC_CHAIN_TEST) \
 	  +seed=$(LDPC_CHAIN_SEED) +timeout=$(LDPC_CHAIN_TIMEOUT) $(LDPC_CHAIN_ARGS)
 
-# One test: $(call ldpc_chain_test,name,case,seed,plusargs)
+# One test: $(call ldpc_chain_test,name,case,seed,plusargs), its settings kept by name
 define ldpc_chain_test
 TESTS += $(1)
 LDPC_TESTS += $(1)
+LDPC_CHAIN_TESTS += $(1)
+LDPC_CHAIN_CASE.$(1) := $(2)
+LDPC_CHAIN_SEED.$(1) := $(3)
+LDPC_CHAIN_ARGS.$(1) := $(4)
 .PHONY: test-$(1)
 test-$(1): | ldpc-chain-model ldpc-chain-cases
 	@dv/scripts/run_test.sh $(1) $$(MAKE) --no-print-directory ldpc-chain-sim \

@@ -69,11 +69,16 @@ ldpc-top-sim:
 	  +case=$(LDPC_TOP_CASES)/$(LDPC_TOP_CASE) +test=$(LDPC_TOP_TEST) +seed=$(LDPC_TOP_SEED) \
 	  +timeout=$(LDPC_TOP_TIMEOUT) $(LDPC_TOP_ARGS)
 
-# One test: $(call ldpc_top_test,name,case,seed,plusargs,build settings)
+# One test: $(call ldpc_top_test,name,case,seed,plusargs,build settings). The settings of each
+# test are kept by name, so another simulator can run the same test.
 define ldpc_top_test
 TESTS += $(1)
 LDPC_TESTS += $(1)
 LDPC_TOP_TESTS += $(1)
+LDPC_TOP_CASE.$(1) := $(2)
+LDPC_TOP_SEED.$(1) := $(3)
+LDPC_TOP_ARGS.$(1) := $(4)
+LDPC_TOP_SETTINGS.$(1) := $(5)
 .PHONY: test-$(1)
 test-$(1): | ldpc-top-model-2 ldpc-top-model-1 ldpc-top-cases
 	@dv/scripts/run_test.sh $(1) $$(MAKE) --no-print-directory ldpc-top-sim \
