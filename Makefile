@@ -13,6 +13,7 @@ include tools/tools.mk
 include tools/ldpc.mk
 include $(sort $(wildcard dv/*/test.mk))
 include dv/ldpc/ldpc.mk
+include tools/ldpc_second_sim.mk
 
 # Tests run in parallel under make -j, with the core count in the continuous integration. To stay
 # safe there, a new test adds its name to TESTS, records its result through dv/scripts/run_test.sh,
