@@ -267,15 +267,28 @@ Memories
 --------
 
 Arrays over 4,096 bits sit behind ``lsd_ldpc_ram``, a one-read one-write wrapper on the platform's
-``fakeregfile`` macros, whose read data come in the cycle after the read and hold until the next
-read. Smaller arrays are flip-flops. The macro choice and count of each memory are given in the
-table below.
+``fakeregfile`` macros, whose read data come in the cycle after the read. Smaller arrays are
+flip-flops. The macro choice and count of each memory are given in the table below.
 
 The wrapper tiles the macro that gives the smallest total area for the array's depth and width,
 using the areas of the platform's Liberty files (82.4, 229.3 and 275.2 square micrometres for
-``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``). It keeps a copy of the
-last read word in flops, because the macro's output is only defined in the cycle after the read.
-A read of the word that is written in the same cycle is undefined and never allowed. The core's
+``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``). The macro's output is
+only defined in the cycle after the read, so a user that needs the word later sets the wrapper's
+``READ_HOLD`` parameter, and the wrapper then keeps a copy of the last read word in flops and
+returns it until the next read. Each memory sets it as follows.
+
+============================  =========  ==============================================
+memory                        READ_HOLD  reason
+============================  =========  ==============================================
+input buffer halves           1          The copy cuts several block columns from a row
+                                         it read some cycles before.
+APP, records, signs, Q FIFO   0          The core takes every word in the cycle after
+                                         its read.
+============================  =========  ==============================================
+
+The hold costs about 4,300 flops in a core (one word of each of its memories), which is why the
+core goes without it. A flip-flop array keeps its read word in either setting, since its read
+register is needed anyway. A read of the word that is written in the same cycle is undefined and never allowed. The core's
 schedule keeps the two apart. A column's APP word is written 5 cycles after its write issues and
 read again 6 cycles after that issue at the earliest, and the Q FIFO never reads the entry that
 it writes in the same cycle.

@@ -74,8 +74,9 @@ module lsd_ldpc_app_mem
     assign slot_write_row = slot_load ? load_app_row : update_row;
 
     lsd_ldpc_ram #(
-        .DEPTH(BLOCK_COLUMNS),
-        .WIDTH($bits(app_row_t))
+        .DEPTH    (BLOCK_COLUMNS),
+        .WIDTH    ($bits(app_row_t)),
+        .READ_HOLD(1'b0)
     ) u_app_ram (
         .clk          (clk),
         .read_enable  (read_valid && (read_slot == 1'(s))),

@@ -679,11 +679,13 @@ module lsd_ldpc_input_buffer
     end
   end
 
-  // Buffer halves
+  // Buffer halves. The copy cuts several block columns from one row that it read a few cycles
+  // before, so these RAMs hold their read data.
   for (genvar h = 0; h < HALVES; h++) begin : g_ram
     lsd_ldpc_ram #(
-        .DEPTH(ROWS),
-        .WIDTH(ROW_W)
+        .DEPTH    (ROWS),
+        .WIDTH    (ROW_W),
+        .READ_HOLD(1'b1)
     ) u_ram (
         .clk          (clk),
         .read_enable  (ram_read_enable[h]),

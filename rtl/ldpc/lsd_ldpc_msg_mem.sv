@@ -82,8 +82,9 @@ module lsd_ldpc_msg_mem
   end
 
   lsd_ldpc_ram #(
-      .DEPTH(RECORD_DEPTH),
-      .WIDTH($bits(record_row_t))
+      .DEPTH    (RECORD_DEPTH),
+      .WIDTH    ($bits(record_row_t)),
+      .READ_HOLD(1'b0)
   ) u_record_ram (
       .clk          (clk),
       .read_enable  (read_valid),
@@ -99,8 +100,9 @@ module lsd_ldpc_msg_mem
   assign sign_write_address = sign_address(sign_slot, sign_edge);
 
   lsd_ldpc_ram #(
-      .DEPTH(SIGN_DEPTH),
-      .WIDTH(Z_MAX)
+      .DEPTH    (SIGN_DEPTH),
+      .WIDTH    (Z_MAX),
+      .READ_HOLD(1'b0)
   ) u_sign_ram (
       .clk          (clk),
       .read_enable  (read_valid),

@@ -49,8 +49,9 @@ module lsd_ldpc_q_fifo
   assign level = write_pointer_q - read_pointer_q;
 
   lsd_ldpc_ram #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(app_row_t))
+      .DEPTH    (DEPTH),
+      .WIDTH    ($bits(app_row_t)),
+      .READ_HOLD(1'b0)
   ) u_ram (
       .clk          (clk),
       .read_enable  (pop_valid),

@@ -1,13 +1,15 @@
 // One-read one-write RAM wrapper
 //
-// Read data come in the cycle after a read and hold until the next read. Arrays of up to 4,096
-// bits are flops. A larger array is a tile of the one register-file macro of the platform that
-// gives the smallest total area, chosen at elaboration. A read of the word that is written in the
-// same cycle returns undefined data, and the checker flags it.
+// Read data come in the cycle after a read. With READ_HOLD set they hold until the next read,
+// otherwise they are defined only in that one cycle. Arrays of up to 4,096 bits are flops, whose
+// read register holds in either setting. A larger array is a tile of the one register-file macro
+// of the platform that gives the smallest total area, chosen at elaboration. A read of the word
+// that is written in the same cycle returns undefined data, and the checker flags it.
 module lsd_ldpc_ram #(
-    parameter  int unsigned DEPTH  = 32,
-    parameter  int unsigned WIDTH  = 46,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH     = 32,
+    parameter  int unsigned WIDTH     = 46,
+    parameter  bit          READ_HOLD = 1'b1,
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              read_enable,
@@ -83,9 +85,7 @@ module lsd_ldpc_ram #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     logic [ROW_W-1:0] read_row_q;
-    logic read_done_q;
     logic [WIDTH-1:0] read_fresh;
-    logic [WIDTH-1:0] read_hold_q;
 
     // Address split
     if (ROWS > 1) begin : g_rows
@@ -151,12 +151,7 @@ module lsd_ldpc_ram #(
       end
     end
 
-    // Read row and hold. Neither flag needs a reset, because both are loaded in every cycle or
-    // with a read, and the read data are undefined before the first read.
-    always_ff @(posedge clk) begin
-      read_done_q <= read_enable;
-    end
-
+    // Read row. It needs no reset, because the read data are undefined before the first read.
     always_ff @(posedge clk) begin
       if (read_enable) begin
         read_row_q <= read_row;
@@ -173,14 +168,26 @@ module lsd_ldpc_ram #(
       end
     end
 
-    // The macro's output is defined only in the cycle after a read, so we keep a copy
-    always_ff @(posedge clk) begin
-      if (read_done_q) begin
-        read_hold_q <= read_fresh;
-      end
-    end
+    // The macro's output is defined only in the cycle after a read, so a user that reads the
+    // data later gets a copy. Neither flop needs a reset, for the reason given above.
+    if (READ_HOLD) begin : g_hold
+      logic read_done_q;
+      logic [WIDTH-1:0] read_hold_q;
 
-    assign read_data = read_done_q ? read_fresh : read_hold_q;
+      always_ff @(posedge clk) begin
+        read_done_q <= read_enable;
+      end
+
+      always_ff @(posedge clk) begin
+        if (read_done_q) begin
+          read_hold_q <= read_fresh;
+        end
+      end
+
+      assign read_data = read_done_q ? read_fresh : read_hold_q;
+    end else begin : g_fresh
+      assign read_data = read_fresh;
+    end
 
   end
 

@@ -1,8 +1,9 @@
-// RAM wrapper against a testbench memory: read data in the cycle after the read and held until
-// the next one
+// RAM wrapper against a testbench memory: read data in the cycle after the read, and with the
+// hold set, held until the next one
 module tb_ram #(
     parameter int DEPTH      = 24,
     parameter int WIDTH      = 810,
+    parameter bit READ_HOLD  = 1'b1,
     parameter int NUM_CYCLES = 20000
 );
 
@@ -17,8 +18,9 @@ module tb_ram #(
   logic [WIDTH-1:0] write_data;
 
   lsd_ldpc_ram #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .READ_HOLD(READ_HOLD)
   ) dut (
       .clk          (clk),
       .read_enable  (read_enable),
@@ -70,8 +72,8 @@ module tb_ram #(
     repeat (NUM_CYCLES) begin
       @(negedge clk);
 
-      // Data of the last read, fresh or held
-      if (expect_valid) begin
+      // Data of the last read, fresh or held. Without the hold, only fresh data are defined.
+      if (expect_valid && (expect_fresh || READ_HOLD)) begin
         checks++;
         if (!expect_fresh) held_checks++;
         if (read_data !== expected) begin
@@ -106,7 +108,7 @@ module tb_ram #(
     end
 
     $display("%0d checks, %0d of held data", checks, held_checks);
-    if (errors != 0 || held_checks == 0) begin
+    if (errors != 0 || checks == 0 || (READ_HOLD && held_checks == 0)) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);
     end

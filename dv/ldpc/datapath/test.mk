@@ -49,8 +49,9 @@ test-ldpc_datapath_cn:
 	   $(LDPC_DATAPATH_BUILD)/cn/tb +seed=32 $(LDPC_DATAPATH_RUN)'
 
 # The RAM wrapper in each of its forms: flops, and tiles of every macro with one and with several
-# rows. Each shape is its own build, named by depth and width.
-LDPC_DATAPATH_RAM_SHAPES := 32x100 24x810 184x81 128x810 64x128
+# rows, each with and without the read hold. Each shape is its own build, named by depth, width
+# and hold.
+LDPC_DATAPATH_RAM_SHAPES := $(foreach shape,32x100 24x810 184x81 128x810 64x128,$(shape)x1 $(shape)x0)
 LDPC_DATAPATH_RAM_SRC := rtl/ldpc/lsd_ldpc_ram.sv rtl/ldpc/lsd_ldpc_ram_checker.sv \
   dv/ldpc/ram/lsd_ldpc_regfile_model.sv dv/ldpc/ram/fakeregfile_32x46.sv \
   dv/ldpc/ram/fakeregfile_64x64.sv dv/ldpc/ram/fakeregfile_128x64.sv dv/ldpc/datapath/tb_ram.sv
@@ -59,7 +60,8 @@ $(LDPC_DATAPATH_BUILD)/ram_%/tb: $(LDPC_DATAPATH_RAM_SRC)
 	mkdir -p $(LDPC_DATAPATH_BUILD)
 	$(VERILATOR) $(LDPC_DATAPATH_VFLAGS) -Mdir $(LDPC_DATAPATH_BUILD)/ram_$* -o tb \
 	  $(LDPC_DATAPATH_RAM_SRC) --top-module tb_ram \
-	  -GDEPTH=$(word 1,$(subst x, ,$*)) -GWIDTH=$(word 2,$(subst x, ,$*))
+	  -GDEPTH=$(word 1,$(subst x, ,$*)) -GWIDTH=$(word 2,$(subst x, ,$*)) \
+	  -GREAD_HOLD=$(word 3,$(subst x, ,$*))
 
 test-ldpc_datapath_ram:
 	@dv/scripts/run_test.sh ldpc_datapath_ram bash -c \
