@@ -41,7 +41,7 @@ irq                     out  1      level, high while an enabled status bit is s
 ======================  ===  =====  ============================================================
 
 The parameter ``NUM_CORES`` (default 2, 1 to 4) sets the number of decoding cores. Each core has
-two codeword slots.
+two codeword slots. Any other value stops elaboration with an error.
 
 While rst_n is low, s_axis_llr_tready, m_axis_bits_tvalid, pready and irq are low. The first
 clock edge after rst_n rises leaves every register at its reset value, and an APB access or an

@@ -12,15 +12,38 @@ include dv/ldpc/formal/formal.mk
 
 .PHONY: ldpc-lint ldpc-test ldpc-mutants-regression
 
-# Each shipped build, with our models of the register file macros in place of the macros
+# Each shipped build and the other supported core counts, with our models of the register file
+# macros in place of the macros
 LDPC_LINT_SOURCES = -f $(LDPC_RTL_F) -f $(LDPC_RAM_MODELS_F)
+LDPC_LINT_CORES := 2 1 3 4
 
 ldpc-lint:
-	$(VERILATOR) --lint-only -Wall $(LDPC_LINT_VLT) $(LDPC_LINT_SOURCES) --top-module lsd_ldpc_top
-	$(VERILATOR) --lint-only -Wall $(LDPC_LINT_VLT) $(LDPC_LINT_SOURCES) --top-module lsd_ldpc_top \
-	  -GNUM_CORES=1
-	$(SLANG) $(LDPC_LINT_SOURCES) -f $(LDPC_CHECKERS_F) --top lsd_ldpc_top -Werror
-	$(SLANG) $(LDPC_LINT_SOURCES) -f $(LDPC_CHECKERS_F) --top lsd_ldpc_top -GNUM_CORES=1 -Werror
+	set -e; for cores in $(LDPC_LINT_CORES); do \
+	  $(VERILATOR) --lint-only -Wall $(LDPC_LINT_VLT) $(LDPC_LINT_SOURCES) --top-module lsd_ldpc_top \
+	    -GNUM_CORES=$$cores; \
+	  $(SLANG) $(LDPC_LINT_SOURCES) -f $(LDPC_CHECKERS_F) --top lsd_ldpc_top -GNUM_CORES=$$cores \
+	    -Werror; \
+	done
+
+# Core counts outside the supported range must stop at elaboration, with the reason
+TESTS += ldpc_cores_limit
+LDPC_TESTS += ldpc_cores_limit
+
+.PHONY: test-ldpc_cores_limit
+
+test-ldpc_cores_limit:
+	@mkdir -p $(LDPC_BUILD)
+	@dv/scripts/run_test.sh ldpc_cores_limit bash -c '\
+	  for cores in 0 5 8; do \
+	    log=$(LDPC_BUILD)/cores_limit_$$cores; \
+	    ! $(VERILATOR) --lint-only -Wall $(LDPC_LINT_VLT) $(LDPC_LINT_SOURCES) \
+	      --top-module lsd_ldpc_top -GNUM_CORES=$$cores > $$log.verilator 2>&1 || exit 1; \
+	    grep -q "NUM_CORES must be 1 to 4" $$log.verilator || exit 1; \
+	    ! $(SLANG) $(LDPC_LINT_SOURCES) --top lsd_ldpc_top -GNUM_CORES=$$cores \
+	      > $$log.slang 2>&1 || exit 1; \
+	    grep -q "NUM_CORES must be 1 to 4" $$log.slang || exit 1; \
+	    echo "$$cores cores refused"; \
+	  done'
 
 # The decoder's tests alone
 ldpc-test:

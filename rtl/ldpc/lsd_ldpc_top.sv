@@ -43,6 +43,12 @@ module lsd_ldpc_top
 
   localparam int unsigned SLOT_W = 3;
 
+  // Supported core counts. The slot number is three bits wide, and the rotation, the port
+  // checker's limits and the tests cover one to four cores.
+  if (NUM_CORES < 1 || NUM_CORES > 4) begin : g_num_cores_check
+    $error("lsd_ldpc_top: NUM_CORES must be 1 to 4");
+  end
+
   // Registers
   logic [JOB_W-1:0] input_regs_job;
   job_entry_t regs_input_entry;
