@@ -13,10 +13,11 @@ LDPC_SYNTH_LEFS := $(filter-out %/fakeram7_256x256.lef,$(SYNTH_LEFS)) \
 
 .PHONY: ldpc-elab ldpc-synth ldpc-synth-core
 
-# No latch, loop, undriven or multiply driven net, in both shipped builds
+# No latch, loop, undriven or multiply driven net, in every supported core count
 ldpc-elab:
-	$(GATESYN) lint --top lsd_ldpc_top $(LDPC_ELAB_OPTIONS) -GNUM_CORES=2 -f $(LDPC_RTL_F)
-	$(GATESYN) lint --top lsd_ldpc_top $(LDPC_ELAB_OPTIONS) -GNUM_CORES=1 -f $(LDPC_RTL_F)
+	set -e; for cores in 2 1 3 4; do \
+	  $(GATESYN) lint --top lsd_ldpc_top $(LDPC_ELAB_OPTIONS) -GNUM_CORES=$$cores -f $(LDPC_RTL_F); \
+	done
 
 # The detector's script and settings, with the decoder's sources, constraints and macros
 ldpc-synth ldpc-synth-core: SYNTH_SDC := $(LDPC_SDC)
