@@ -2,10 +2,7 @@
 // Only FLUSH, the first flag and the job, count and marker fields of the buses are read
 /* verilator lint_off UNUSEDSIGNAL */
 module lsd_ldpc_port_checker #(
-    parameter int unsigned NUM_CORES = 2,
-    // Longest time tready may stay low while a slot or a buffer half is free: the copy of one
-    // codeword (C_in, 24 rows and the start) with margin for the claim
-    parameter int LOW_LIMIT = 48
+    parameter int unsigned NUM_CORES = 2
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -30,6 +27,23 @@ module lsd_ldpc_port_checker #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int Slots = 2 * NUM_CORES;
+
+  // Wait limit from the input's tready rule. Outside reset, FLUSH and the short-codeword pipeline,
+  // tready is low only while both buffer halves hold codewords not yet copied, or while six or
+  // more items wait for their slots. Slots are taken and freed in rotation, so the next slot of
+  // the fill rotation is free whenever fewer than Slots items sit in slots. Either wait can
+  // therefore last without end only while every slot is taken and two codewords or six items are
+  // held besides, that is with Slots + 2 or more items held. With HeldForWait = Slots + 1 or
+  // fewer, a slot is free. The older codeword of the buffer is then ready C_in cycles after its
+  // last beat and copied (24 rows and the start), which frees its half, and the oldest waiting
+  // item is claimed as soon as the one copy ahead of it ends, which shortens the queue. So
+  // tready rises within LowLimit cycles. The claim and the registered tready are not bounded by
+  // the specification, and we allow CopyMargin cycles for them.
+  localparam int CIn = 8;
+  localparam int CopyCycles = 24 + 1;
+  localparam int CopyMargin = 15;
+  localparam int HeldForWait = Slots + 1;
+  localparam int LowLimit = CIn + CopyCycles + CopyMargin;
   localparam logic [11:0] RegCtrl = 12'h004;
 
   // Items taken at the input and not yet left, in order, as {marker, job}
@@ -103,9 +117,9 @@ module lsd_ldpc_port_checker #(
               error($sformatf("input beat refused with %0d codewords and %0d markers held",
                               held_codewords, in_flight.size() - held_codewords));
           end
-          if (in_flight.size() <= Slots + 1) low_cycles++;
+          if (in_flight.size() <= HeldForWait) low_cycles++;
           else low_cycles = 0;
-          if (low_cycles == LOW_LIMIT + 1)
+          if (low_cycles == LowLimit + 1)
             error($sformatf(
                   "input beat waited %0d cycles while a slot or buffer half is free", low_cycles));
         end else begin
