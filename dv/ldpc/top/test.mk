@@ -18,7 +18,11 @@ LDPC_TOP_SOURCES := $(LDPC_LINT_VLT) dv/ldpc/tb/lsd_ldpc_tb.vlt -f $(LDPC_RTL_F)
   -f $(LDPC_CHECKERS_F) -f $(LDPC_RAM_MODELS_F) -f dv/ldpc/tb/lsd_ldpc_tb.f
 LDPC_TOP_MODEL_PY := $(wildcard dv/ldpc/model/*.py)
 
-.PHONY: ldpc-top-build ldpc-top-models ldpc-top-model-1 ldpc-top-model-2 ldpc-top-cases ldpc-top-sim
+# Core counts with a build of their own, the default first
+LDPC_TOP_CORE_COUNTS := 2 1 3 4
+LDPC_TOP_MODELS := $(addprefix ldpc-top-model-,$(LDPC_TOP_CORE_COUNTS))
+
+.PHONY: ldpc-top-build ldpc-top-models $(LDPC_TOP_MODELS) ldpc-top-cases ldpc-top-sim
 
 # The simulator skips regeneration when no source changed, so the build always runs. Tests of
 # one build run in parallel, so the build holds a lock.
@@ -27,20 +31,16 @@ ldpc-top-build:
 	@mkdir -p $(LDPC_TOP_DIR)
 	flock $(LDPC_TOP_DIR).lock $(VERILATOR) $(LDPC_TOP_VFLAGS) $(LDPC_TOP_SOURCES)
 
-# Both builds and every case are made once before the tests, so no test holds a job slot while
+# Every build and every case are made once before the tests, so no test holds a job slot while
 # it waits on a lock. A failure is ignored here, because each test makes them again and records
 # the failure.
-ldpc-top-models: ldpc-top-model-2 ldpc-top-model-1
+ldpc-top-models: $(LDPC_TOP_MODELS)
 
-ldpc-top-model-2:
+$(LDPC_TOP_MODELS): ldpc-top-model-%:
 	@mkdir -p $(LDPC_TOP_BUILD)
-	-@$(MAKE) --no-print-directory ldpc-top-build LDPC_TOP_CORES=2 >$(LDPC_TOP_BUILD)/cores2.log 2>&1
+	-@$(MAKE) --no-print-directory ldpc-top-build LDPC_TOP_CORES=$* >$(LDPC_TOP_BUILD)/cores$*.log 2>&1
 
-ldpc-top-model-1:
-	@mkdir -p $(LDPC_TOP_BUILD)
-	-@$(MAKE) --no-print-directory ldpc-top-build LDPC_TOP_CORES=1 >$(LDPC_TOP_BUILD)/cores1.log 2>&1
-
-TEST_MODELS += ldpc-top-model-2 ldpc-top-model-1 ldpc-top-cases
+TEST_MODELS += $(LDPC_TOP_MODELS) ldpc-top-cases
 
 LDPC_TOP_CASE_FILES := $(patsubst dv/ldpc/tests/cases/%.json,$(LDPC_TOP_CASES)/%/case.txt, \
   $(wildcard dv/ldpc/tests/cases/ldpc_top_*.json))
@@ -80,7 +80,7 @@ LDPC_TOP_SEED.$(1) := $(3)
 LDPC_TOP_ARGS.$(1) := $(4)
 LDPC_TOP_SETTINGS.$(1) := $(5)
 .PHONY: test-$(1)
-test-$(1): | ldpc-top-model-2 ldpc-top-model-1 ldpc-top-cases
+test-$(1): | $(LDPC_TOP_MODELS) ldpc-top-cases
 	@dv/scripts/run_test.sh $(1) $$(MAKE) --no-print-directory ldpc-top-sim \
 	  LDPC_TOP_CASE=$(2) LDPC_TOP_TEST=$(1) LDPC_TOP_SEED=$(3) LDPC_TOP_ARGS="$(4)" $(5)
 endef
@@ -124,3 +124,9 @@ $(eval $(call ldpc_top_test,ldpc_top_one_core_random_tready,ldpc_top_job_changes
 $(eval $(call ldpc_top_test,ldpc_top_one_core_errors,ldpc_top_errors,1,+tready=high,LDPC_TOP_CORES=1))
 $(eval $(call ldpc_top_test,ldpc_top_one_core_flush_full,ldpc_top_flush_full,1,+tready=high,LDPC_TOP_CORES=1))
 $(eval $(call ldpc_top_test,ldpc_top_one_core_reset,ldpc_top_reset,1,+tready=high,LDPC_TOP_CORES=1))
+
+# Three and four cores: a short mixed job set under random tready and input gaps, and the input
+# held until every slot and both buffer halves are full, then flushed
+$(eval $(call ldpc_top_test,ldpc_top_three_cores_random_tready,ldpc_top_job_changes,11,+tready=random +gaps=30,LDPC_TOP_CORES=3))
+$(eval $(call ldpc_top_test,ldpc_top_four_cores_random_tready,ldpc_top_job_changes,12,+tready=random +gaps=30,LDPC_TOP_CORES=4))
+$(eval $(call ldpc_top_test,ldpc_top_four_cores_flush_full,ldpc_top_flush_full,1,+tready=high,LDPC_TOP_CORES=4))
