@@ -9,6 +9,10 @@ LDPC_SECOND_CHAIN_SOURCES := -f $(RTL_F) -f rtl/lsd_checkers.f -f $(LDPC_RTL_F) 
 
 .PHONY: ldpc-test-second-sim ldpc-second-sim-top ldpc-second-sim-chain
 
+# One test with random tready and input gaps in CI, the others in ldpc-test-second-sim
+TESTS += ldpc_top_random_tready_second_sim
+LDPC_TESTS += ldpc_top_random_tready_second_sim
+
 # Each test runs with its own case, seed, plusargs and core count. The design starts from X, so
 # there is no counterpart of the random start state. A run passes only when poppy exits 0 and the
 # testbench printed its pass line, so a run that stops early never counts.
