@@ -108,6 +108,7 @@ module lsd_ldpc_framing
   logic short_hold;
   logic held_two;
   logic accept;
+  logic out_of_reset_q;
   logic stall;
   logic move;
   logic go;
@@ -199,13 +200,12 @@ module lsd_ldpc_framing
   logic [1:0] framing_pending_q;
   logic [2:0] framing_total;
 
-  // Stream handshake. The pipeline holds while the beat being decided waits for a free half or
-  // for queue room.
+  // Stream handshake, held while the decided beat waits for a free half or for queue room
   assign stall = valid_s2 && ((buffer_framing_busy && !codeword_active_q) ||
       !input_framing_marker_room);
   assign move = !stall;
   assign go = valid_s2 && move;
-  assign s_axis_llr_tready = rst_n && !regs_flush && move && !held_two && !short_hold;
+  assign s_axis_llr_tready = out_of_reset_q && !regs_flush && move && !held_two && !short_hold;
   assign accept = s_axis_llr_tvalid && s_axis_llr_tready;
 
   // Beats of the open codeword already taken but not yet decided, oldest first. A first flag ends
@@ -601,6 +601,16 @@ module lsd_ldpc_framing
       framing_pending_q <= 2'(framing_total - 3'(framing_total != '0));
       input_regs_framing_error <= framing_total != '0;
       input_regs_config_error <= count_config;
+    end
+  end
+
+  // Out of reset. The ready takes this register instead of rst_n, so that the reset input reaches
+  // no output port through logic. A beat offered in reset or in the first cycle after it waits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
     end
   end
 

@@ -55,6 +55,7 @@ module lsd_ldpc_input_checker
   logic load_any;
   logic start_any;
   logic [7:0] since_accept_q;
+  logic out_of_reset_q;
 
   assign load_any  = |input_core_load_valid;
   assign start_any = |input_core_start_valid;
@@ -62,6 +63,15 @@ module lsd_ldpc_input_checker
   // Stream
   assert property (@(posedge clk) !rst_n |-> !s_axis_llr_tready)
   else $error("tready high in reset");
+
+  // Our own count of the cycles after reset, kept apart from the unit's register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) !out_of_reset_q |-> !s_axis_llr_tready)
+  else $error("tready high in reset or in the first cycle after it");
 
   assert property (@(posedge clk) disable iff (!rst_n) regs_flush |-> !s_axis_llr_tready)
   else $error("tready high in the cycle after a FLUSH request");

@@ -2,8 +2,9 @@
 //
 // The address is decoded in the setup phase into a request register, and the access phase reads
 // the live register values through it and applies a write at its end, so every access takes the
-// two APB cycles and no more. The job table, IRQ state and counters live here, and the input unit
-// reads a job table entry combinationally on the first beat of a job.
+// two APB cycles and no more, except one whose access phase falls in the first cycle after reset.
+// The job table, IRQ state and counters live here, and the input unit reads a job table entry
+// combinationally on the first beat of a job.
 module lsd_ldpc_regs
   import lsd_ldpc_pkg::*;
 #(
@@ -193,7 +194,7 @@ module lsd_ldpc_regs
   // Request register
   //
   // An access whose setup phase falls in reset keeps the reset request, which is refused, so it
-  // ends with pslverr in the first cycle after reset instead of acting on a stale decode.
+  // ends with pslverr once pready rises instead of acting on a stale decode.
   assign setup_load = psel && !penable;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,16 +205,28 @@ module lsd_ldpc_regs
     end
   end
 
+  // Out of reset. pready takes this register instead of rst_n, so that the reset input reaches no
+  // output port through logic. An access phase in the first cycle after reset waits one cycle.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // Access phase
   logic access;
   logic write_done;
   logic read_done;
 
-  assign access = psel && penable;
+  assign access = psel && penable && out_of_reset_q;
   assign write_done = access && request_q.write && !request_q.refuse;
   assign read_done = access && !request_q.write && !request_q.refuse;
 
-  assign pready = rst_n;
+  assign pready = out_of_reset_q;
   assign pslverr = access && request_q.refuse;
 
   // Read data

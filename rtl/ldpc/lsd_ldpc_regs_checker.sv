@@ -50,6 +50,14 @@ module lsd_ldpc_regs_checker
 
   default disable iff (!rst_n);
 
+  // Our own count of the cycles after reset, kept apart from the unit's register
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
   // Completed accesses
   logic access;
   logic write_done;
@@ -110,8 +118,14 @@ module lsd_ldpc_regs_checker
   a_ready_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !pready);
 
+  a_ready_in_first_cycle :
+  assert property (disable iff (1'b0) !out_of_reset_q |-> !pready && !pslverr);
+
   a_no_wait_state :
-  assert property (pready);
+  assert property (out_of_reset_q |-> pready);
+
+  a_error_with_ready :
+  assert property (pslverr |-> pready);
 
   a_error_in_access :
   assert property (pslverr |-> psel && penable);

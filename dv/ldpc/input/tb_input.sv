@@ -16,6 +16,9 @@ module tb_input;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  // High from cycle 1 after reset, as the reset rule counts cycles: cycle 0 is the first whose
+  // closing edge samples rst_n high, and tready is low in it
+  logic out_of_reset = 1'b0;
   logic regs_flush = 1'b0;
 
   always #5 clk = ~clk;
@@ -279,6 +282,7 @@ module tb_input;
   int unsigned held = 0;
   int unsigned queue_low_cycles = 0;
   int unsigned short_low_cycles = 0;
+  int unsigned first_cycle_beats = 0;
   bit beat_completes = 1'b0;
   bit queue_short;
   bit port_short = 1'b0;
@@ -301,9 +305,18 @@ module tb_input;
   localparam int unsigned WRITE_QUEUE = 4;
   int port_errors = 0;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
   always @(posedge clk) begin
     int unsigned queued;
-    if (rst_n) begin
+    if (rst_n && !out_of_reset && s_axis_llr_tready) begin
+      $error("tready high in cycle 0 after reset");
+      port_errors++;
+    end
+    if (rst_n && out_of_reset) begin
       queue_short = int'(dut.occupancy_q) > QUEUE_DEPTH - ITEMS_MAX;
       if (!regs_flush && held < 2 && !s_axis_llr_tready) begin
         if (queue_short) begin
@@ -419,8 +432,18 @@ module tb_input;
         s_axis_llr_tlast  = last[0];
         s_axis_llr_tuser  = {first[0], JOB_W'(job)};
         beat_completes    = completes[0];
-        // tready is sampled once it has settled after the falling edge
+        // tready is sampled once it has settled after the falling edge. A beat offered in cycle 0
+        // after reset waits, and is taken in cycle 1.
         #1;
+        if (!out_of_reset) begin
+          first_cycle_beats++;
+          @(negedge clk);
+          #1;
+          if (!s_axis_llr_tready) begin
+            $error("beat offered in cycle 0 not taken in cycle 1");
+            errors++;
+          end
+        end
         if ((FULL_RATE || PACE && copied_once) && !s_axis_llr_tready) begin
           $error("beat not taken in the cycle it was offered");
           errors++;
@@ -499,6 +522,7 @@ module tb_input;
              started, framing_count, config_count);
     $display("%0d cycles of tready low for item queue room, %0d in jobs of short codewords",
              queue_low_cycles, short_low_cycles);
+    $display("%0d beats offered in cycle 0 after reset", first_cycle_beats);
     errors += port_errors;
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");

@@ -110,6 +110,13 @@ module tb_regs #(
 
   bus_state_e bus_state;
 
+  // Reset release: cycle 0 is the first cycle whose closing edge samples rst_n high. pready is
+  // low in it, so an access phase there waits a cycle, and one whose setup fell in reset is
+  // refused because its address was never decoded.
+  logic first_cycle;
+  logic bus_wait;
+  logic setup_in_reset;
+
   int errors;
   int cycle;
   int reads;
@@ -120,6 +127,7 @@ module tb_regs #(
   int flushes;
   int resets;
   int first_cycle_accesses;
+  int first_cycle_waits;
 
   task automatic fail(string message);
     errors++;
@@ -225,8 +233,10 @@ module tb_regs #(
     logic expect_error;
     int event_percent;
 
-    // Bus
-    if (bus_state == BUS_SETUP) begin
+    // Bus, unchanged while an access phase waits
+    if (bus_wait) begin
+      bus_wait = 1'b0;
+    end else if (bus_state == BUS_SETUP) begin
       penable   = 1'b1;
       bus_state = BUS_ACCESS;
     end else if (bus_state == BUS_ACCESS || start_access) begin
@@ -273,14 +283,18 @@ module tb_regs #(
     #0.3ns;
 
     // Outputs against the model
-    if (pready !== 1'b1) fail("pready out of reset");
+    if (pready !== !first_cycle) fail(first_cycle ? "pready in cycle 0" : "pready out of reset");
     if (regs_input_entry !== model_entry(input_regs_job)) fail("job table read port");
     if (irq !== |(model_irq_status & model_irq_enable)) fail("irq");
     if (regs_flush !== model_flush) fail("flush pulse");
 
-    access = (bus_state == BUS_ACCESS);
-    expect_error = !mapped(paddr) || (pwrite && pstrb != 4'hF);
-    if (access) begin
+    access = (bus_state == BUS_ACCESS) && !first_cycle;
+    expect_error = !mapped(paddr) || (pwrite && pstrb != 4'hF) || setup_in_reset;
+    if (bus_state == BUS_ACCESS && first_cycle) begin
+      if (pslverr !== 1'b0) fail("pslverr in cycle 0");
+      bus_wait = 1'b1;
+      first_cycle_waits++;
+    end else if (access) begin
       if (pslverr !== expect_error) fail($sformatf("pslverr at %03x", paddr));
       if (!pwrite && !expect_error && prdata !== read_value(paddr)) begin
         fail($sformatf("read %03x: %08x, model %08x", paddr, prdata, read_value(paddr)));
@@ -288,6 +302,7 @@ module tb_regs #(
       if (expect_error) refused++;
       else if (pwrite) writes++;
       else reads++;
+      setup_in_reset = 1'b0;
     end else if (pslverr !== 1'b0) begin
       fail("pslverr outside an access");
     end
@@ -329,6 +344,7 @@ module tb_regs #(
       model_count[counter] = count_clear[counter] ? 32'(count_event[counter]) :
           model_count[counter] + 32'(count_event[counter]);
     end
+    first_cycle = 1'b0;
   endtask
 
   initial begin
@@ -339,6 +355,8 @@ module tb_regs #(
     drive_idle();
     model_reset();
     bus_state = BUS_IDLE;
+    bus_wait = 1'b0;
+    setup_in_reset = 1'b0;
 
     // A falling edge, so the asynchronous reset acts whatever the initial values
     rst_n = 1'b1;
@@ -354,25 +372,44 @@ module tb_regs #(
     @(negedge clk);
     drive_idle();
     rst_n = 1'b1;
+    first_cycle = 1'b1;
 
     for (cycle = 0; cycle < NUM_CYCLES; cycle++) begin
       logic start_access;
       start_access = 1'b0;
 
-      // Reset in mid-traffic, then an access in the first cycle after it
+      // Reset in mid-traffic, then an access whose setup phase falls in cycle 0, or every other
+      // time one whose setup phase falls in reset and whose access phase falls in cycle 0
       if ((cycle % 7919) == 7918) begin
         drive_idle();
+        bus_wait = 1'b0;
+        setup_in_reset = 1'b0;
         #0.3ns rst_n = 1'b0;
         #0.1ns;
         if (pready !== 1'b0 || irq !== 1'b0 || regs_flush !== 1'b0) fail("outputs in reset");
         @(negedge clk);
+        if (resets % 2 == 1) begin
+          paddr  = random_address();
+          pwrite = $urandom_range(0, 1);
+          pwdata = $urandom;
+          pstrb  = pwrite ? 4'hF : 4'h0;
+          psel   = 1'b1;
+        end
         @(negedge clk);
         rst_n = 1'b1;
+        first_cycle = 1'b1;
         model_reset();
-        bus_state = BUS_IDLE;
-        start_access = 1'b1;
+        if (resets % 2 == 1) begin
+          penable = 1'b1;
+          bus_state = BUS_ACCESS;
+          bus_wait = 1'b1;
+          setup_in_reset = 1'b1;
+        end else begin
+          bus_state = BUS_IDLE;
+          start_access = 1'b1;
+          first_cycle_accesses++;
+        end
         resets++;
-        first_cycle_accesses++;
       end
 
       run_cycle(start_access);
@@ -381,11 +418,14 @@ module tb_regs #(
 
     $display("reads %0d writes %0d refused %0d flushes %0d resets %0d", reads, writes, refused,
              flushes, resets);
+    $display("accesses set up in cycle 0 %0d, access phases waiting in cycle 0 %0d",
+             first_cycle_accesses, first_cycle_waits);
     $display("collisions: counter clear and event %0d, status clear and event %0d",
              clear_collisions, status_collisions);
 
     if (reads < 1000 || writes < 1000 || refused < 100 || flushes < 10 || clear_collisions == 0 ||
-        status_collisions == 0 || resets == 0) begin
+        status_collisions == 0 || resets == 0 || first_cycle_accesses == 0 ||
+        first_cycle_waits == 0) begin
       fail("a case was not reached");
     end
 
