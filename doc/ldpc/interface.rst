@@ -25,7 +25,7 @@ pwdata                  in   32     APB4 write data
 pstrb                   in   4      APB4 write strobes, only 4'b1111 is accepted
 pprot                   in   3      APB4 protection, ignored
 prdata                  out  32     APB4 read data
-pready                  out  1      APB4 ready, low in reset, otherwise high (no wait states)
+pready                  out  1      APB4 ready, low in reset and cycle 0, otherwise high
 pslverr                 out  1      APB4 error
 s_axis_llr_tvalid       in   1      LLR beat valid
 s_axis_llr_tready       out  1      LLR beat ready
@@ -43,9 +43,42 @@ irq                     out  1      level, high while an enabled status bit is s
 The parameter ``NUM_CORES`` (default 2, 1 to 4) sets the number of decoding cores. Each core has
 two codeword slots. Any other value stops elaboration with an error.
 
-While rst_n is low, s_axis_llr_tready, m_axis_bits_tvalid, pready and irq are low. The first
-clock edge after rst_n rises leaves every register at its reset value, and an APB access or an
-LLR beat may start in that first cycle.
+Reset
+-----
+
+rst_n is asserted asynchronously and released synchronously to clk. We number the cycles after
+the release from 0, where cycle 0 is the first cycle whose closing rising edge of clk samples rst_n
+high. Every unit that drives a ready keeps a one-bit out-of-reset register, cleared by the reset
+and set by every clock edge, and its ready is that register ANDed with the unit's own condition.
+No output port depends on rst_n through logic, and every ready is low in reset and in cycle 0.
+From cycle 1 on, the readies follow the rules of the sections below.
+
+===============  ==============  ================================================================
+port             first transfer  a transfer offered earlier
+===============  ==============  ================================================================
+s_axis_llr       cycle 1         The beat stays offered, as AXI4-Stream requires, and is taken in
+                                 cycle 1. Nothing is lost.
+APB              cycle 1         An access phase in reset or in cycle 0 sees pready low, waits
+                                 and completes in cycle 1. If its setup phase fell in reset, its
+                                 address was never decoded, so it completes with pslverr and
+                                 changes nothing. An access whose setup phase falls in cycle 0
+                                 completes in cycle 1 with no wait.
+m_axis_bits      cycle 1         Nothing is offered before the first codeword is decoded, and
+                                 tready is ignored while tvalid is low.
+===============  ==============  ================================================================
+
+m_axis_bits_tvalid and irq come from registers and are low in reset.
+
+Every other output comes from a register, except the APB outputs below, which depend on the bus
+inputs through logic.
+
+=======  ===============  ======================================================================
+port     inputs           reason
+=======  ===============  ======================================================================
+prdata   psel, penable    Read data are driven in the access phase of a read and are zero
+                          otherwise, so a read value never appears outside its access.
+pslverr  psel, penable    The error is given only in the access phase, with pready.
+=======  ===============  ======================================================================
 
 Input stream
 ------------
@@ -67,7 +100,7 @@ codeword, and the last beat of each codeword holds 24 LLRs and 8 ignored lanes.
 s_axis_llr_tready is low while both halves of the input buffer hold codewords that have not yet
 been copied into a slot, while six or more complete codewords and markers wait for their slots
 (the input unit queues eight, and one beat can add three), in the cycle after a FLUSH request, and
-in reset. In a job whose entry has a shortening of at least k - 97 and a puncturing of at least
+in reset and cycle 0. In a job whose entry has a shortening of at least k - 97 and a puncturing of at least
 n - k - 97, so that a codeword can take three beats or fewer, the input also takes one beat at a
 time and holds tready low while the previous beat is still in its three-stage beat pipeline.
 Otherwise a beat is taken in every cycle.
@@ -83,20 +116,20 @@ A marker is a single beat with tlast, tdata zero, zero valid bits, criterion 0 a
 iterations. It ends a job that could not
 be decoded to its end, so the consumer sees the end of every job.
 
-================  ====  =====================================================================
-field             bits  meaning
-================  ====  =====================================================================
-job               3:0   job index of the codeword, on every beat
-valid_bits        11:4  valid bits of the beat: 128 on every beat but the last, 1 to 128 on a
-                        codeword's last beat, 0 on a marker
-criterion         12    the criterion held in the last iteration (last beat only)
-iterations        16:13 iterations run, 1 to 15 (last beat only, 0 on a marker)
-end_of_job        17    last item of its job (last beat only)
-flushed           18    the codeword was finishing its output when FLUSH was requested
-framing_error     19    marker of a framing error
-config_error      20    marker of a refused job table entry
-reserved          23:21 zero
-================  ====  =====================================================================
+================  =====  =====================================================================
+field             bits   meaning
+================  =====  =====================================================================
+job               3:0    job index of the codeword, on every beat
+valid_bits        11:4   valid bits of the beat: 128 on every beat but the last, 1 to 128 on a
+                         codeword's last beat, 0 on a marker
+criterion         12     the criterion held in the last iteration (last beat only)
+iterations        16:13  iterations run, 1 to 15 (last beat only, 0 on a marker)
+end_of_job        17     last item of its job (last beat only)
+flushed           18     the codeword was finishing its output when FLUSH was requested
+framing_error     19     marker of a framing error
+config_error      20     marker of a refused job table entry
+reserved          23:21  zero
+================  =====  =====================================================================
 
 Fields marked "last beat only" are zero on the other beats. A job that ends normally has
 end_of_job on the last beat of its last codeword.
@@ -115,8 +148,8 @@ register or to a reserved offset of a job table entry completes without pslverr 
 nothing, and a read of CTRL returns zero. prdata is zero outside a read access.
 
 A read returns the value the register holds in the cycle of its access phase, before the events of
-that cycle, and a write takes effect at the end of its access phase. pready follows rst_n, so an
-access whose setup phase fell in reset completes with pslverr in the first cycle after reset.
+that cycle, and a write takes effect at the end of its access phase. After reset an access takes
+the two APB cycles with no wait states, and the section on reset gives the first cycles.
 
 =====================  ======  ======  ==========================================================
 register               offset  access  fields
