@@ -125,6 +125,7 @@ def check_epoch(meta, rows, epoch_number, trace):
     first_chan = sum(epoch["channel_beats"] for epoch in meta["epochs"][:epoch_number])
     first_vector = sum(epoch["vector_beats"] for epoch in meta["epochs"][:epoch_number])
     count = meta["epochs"][epoch_number]["vector_beats"]
+    after_reset = epoch_number == 0 or meta["epochs"][epoch_number - 1]["end"] == "reset"
     if trace["ready_start"] is None:
         sys.exit(f"FAIL epoch {epoch_number}: the trace has no tready record")
 
@@ -165,7 +166,7 @@ def check_epoch(meta, rows, epoch_number, trace):
     results = []
     for parity in parities:
         done, pops, largest = model.schedule_with_sink(items, tready, num_cores, parity, start,
-                                                       stop)
+                                                       stop, after_reset)
         for item, source in zip(done, items):
             item["bank_ready"] = source["bank_ready"]
         failures, checked = compare(done, trace, limit)
@@ -189,7 +190,7 @@ def check_epoch(meta, rows, epoch_number, trace):
     chan_beats = [dict(beat, present=present) for beat, present in
                   zip(beats, trace["chan_present"])]
     predicted = model.channel_handshakes(chan_beats, [meta["jobs"][job]["cfg"] for job in jobs],
-                                         free_cycles)
+                                         free_cycles, after_reset)
     chan_checked = 0
     for index, want in enumerate(predicted):
         got = trace["chan"][index] if index < len(trace["chan"]) else None

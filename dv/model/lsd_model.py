@@ -420,6 +420,14 @@ def figures(nt, modulation, k, num_cores=NUM_CORES):
     return p, ii, latency, sizes[0]
 
 
+# Reset release
+
+# No input takes a stream beat or completes an APB access in cycle 0, the first cycle after the
+# reset is released, because every ready comes from a register that the first clock edge sets.
+# A beat offered earlier stays offered and is taken in this cycle at the earliest.
+FIRST_ACCEPT_CYCLE = 1
+
+
 # Acceptance
 
 def _try_accept(vector, number, done, a, num_cores, parity):
@@ -450,21 +458,23 @@ def _try_accept(vector, number, done, a, num_cores, parity):
     return failed, times
 
 
-def schedule(vectors, num_cores=NUM_CORES, parity=0):
+def schedule(vectors, num_cores=NUM_CORES, parity=0, first_cycle=0):
     """Acceptance and due cycles of vectors presented in order with advance always high.
 
     Every item has "cfg" (nt, modulation, k) and optionally "present", the cycle its beat is
     first presented (None: in the cycle after the previous acceptance, or cycle 0), and
     "bank_ready", the first cycle its bank is READY or ACTIVE for its job (default 0). Cycles are
     counted from the first vector's numbering, and parity is the advance cycle count of cycle 0
-    modulo 2. "held" lists the conditions that alone held the presented vector back in a cycle.
+    modulo 2. No vector is accepted before first_cycle, which is FIRST_ACCEPT_CYCLE when cycle 0
+    is the first cycle after reset. "held" lists the conditions that alone held the presented
+    vector back in a cycle.
     """
     done = []
     for number, vector in enumerate(vectors):
         present = vector.get("present")
         if present is None:
             present = done[-1]["accept"] + 1 if done else 0
-        a = max(present, vector.get("bank_ready", 0))
+        a = max(present, vector.get("bank_ready", 0), first_cycle)
         held = set()
         while True:
             failed, times = _try_accept(vector, number, done, a, num_cores, parity)
@@ -486,7 +496,8 @@ FREE_AFTER_ADVANCE = 3
 FREE_DELAY = 2
 
 
-def schedule_with_sink(vectors, ready, num_cores=NUM_CORES, parity=0, start=0, stop=None):
+def schedule_with_sink(vectors, ready, num_cores=NUM_CORES, parity=0, start=0, stop=None,
+                       after_reset=True):
     """Acceptance, LLR beat and bank FREE cycles with advance following the output buffer.
 
     vectors are as for schedule(), with "present" and "bank_ready" in clock cycles, and ready[c]
@@ -495,7 +506,9 @@ def schedule_with_sink(vectors, ready, num_cores=NUM_CORES, parity=0, start=0, s
     in cycle c is high while the buffer holds fewer than six beats, and advance is the lead of
     two cycles before. A vector accepted in advance cycle a writes its beat in advance cycle
     a + L - 1, and the head beat leaves in a cycle with tready high. Every time of the acceptance
-    rule counts advance cycles, and parity is the advance count of cycle start modulo 2.
+    rule counts advance cycles, and parity is the advance count of cycle start modulo 2. When
+    cycle start is the first cycle after reset (after_reset), no vector is accepted before
+    start + FIRST_ACCEPT_CYCLE.
 
     The run ends at stop (a flush or reset), at the end of ready, or once nothing is left to
     predict. Each accepted vector gets "accept" (its clock cycle), "advance" (its advance cycle),
@@ -512,6 +525,7 @@ def schedule_with_sink(vectors, ready, num_cores=NUM_CORES, parity=0, start=0, s
     fill = 0
     largest = 0
     held = set()
+    earliest = start + FIRST_ACCEPT_CYCLE if after_reset else start
     for cycle in range(start, end):
         fills[cycle - start] = fill
         lead_behind = fills[cycle - start - ADVANCE_LEAD] if cycle - start >= ADVANCE_LEAD else 0
@@ -526,7 +540,7 @@ def schedule_with_sink(vectors, ready, num_cores=NUM_CORES, parity=0, start=0, s
                 present = vector.get("present")
                 if present is None:
                     present = done[-1]["accept"] + 1 if done else start
-                if cycle >= present and cycle >= vector.get("bank_ready", 0):
+                if cycle >= max(present, vector.get("bank_ready", 0), earliest):
                     failed, times = _try_accept(vector, number, done, a, num_cores, parity)
                     if failed:
                         if len(failed) == 1:
@@ -604,7 +618,7 @@ def bank_ready_cycles(beats, cfgs):
     return ready + [None] * (len(cfgs) - len(ready))
 
 
-def channel_handshakes(beats, cfgs, free_cycles):
+def channel_handshakes(beats, cfgs, free_cycles, after_reset=True):
     """Handshake cycle of every channel beat since reset or flush.
 
     beats are the channel beats in order, each with "present" (the cycle it was first presented),
@@ -612,14 +626,16 @@ def channel_handshakes(beats, cfgs, free_cycles):
     again, or None where it is not known (schedule_with_sink() gives it with the job's last
     vector). tready is low in the cycle after every complete matrix and until the QR unit has
     taken the item before it, and after a job's last beat until the job's marker is taken and
-    the next job's bank is FREE. The list stops at the first beat that cannot be predicted.
+    the next job's bank is FREE. After reset (after_reset, cycles counted from the release) no
+    beat is taken before FIRST_ACCEPT_CYCLE, so a beat presented in reset or in cycle 0 waits for
+    it. The list stops at the first beat that cannot be predicted.
     """
     cycles = []
     taken = None
     rows = 0
     current = None
     job = 0
-    allowed = 0
+    allowed = FIRST_ACCEPT_CYCLE if after_reset else 0
     first = True
     for beat in beats:
         if job >= len(cfgs):

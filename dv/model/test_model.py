@@ -461,7 +461,7 @@ def check_schedule(report):
                 for _ in range(int(rng.integers(1, 40))):
                     cycle += int(rng.integers(0, 4))
                     vectors.append({"cfg": cfg, "bank_ready": ready, "present": cycle})
-            plain = model.schedule(vectors, num_cores)
+            plain = model.schedule(vectors, num_cores, first_cycle=model.FIRST_ACCEPT_CYCLE)
             done, pops, largest = model.schedule_with_sink(vectors, [1] * (cycle + 4000),
                                                            num_cores)
             if [item["accept"] for item in done] != [item["accept"] for item in plain]:
@@ -482,6 +482,20 @@ def check_schedule(report):
     done, pops, largest = model.schedule_with_sink(qpsk, [0] * 300 + [1] * 600)
     if largest != 8 or len(pops) != 60 or pops[:8] != list(range(300, 308)):
         failures.append(f"1x1 QPSK into tready low: fill up to {largest}, beats {pops[:8]}")
+
+    # No vector is accepted in cycle 0 after reset, even with its bank READY from cycle 0, so
+    # the first acceptance moves to cycle 1 and the later ones keep II after it
+    one = [{"cfg": {"nt": 1, "modulation": 0, "k": 4}, "present": 0}] * 4
+    ii = model.figures(1, 0, 4)[1]
+    want = [1 + ii * n for n in range(4)]
+    for after_reset, first in ((True, want), (False, [ii * n for n in range(4)])):
+        done, _, _ = model.schedule_with_sink(one, [1] * 400, after_reset=after_reset)
+        if [item["accept"] for item in done] != first:
+            failures.append(f"after_reset={after_reset}: accepted in "
+                            f"{[item['accept'] for item in done]}, expected {first}")
+    plain = model.schedule(one, first_cycle=model.FIRST_ACCEPT_CYCLE)
+    if [item["accept"] for item in plain] != want:
+        failures.append(f"schedule after reset: accepted in {[v['accept'] for v in plain]}")
     report.append(f"output buffer model: {sink_checked} vectors with tready high and random")
 
     # Condition 1 alone keeps vector v at least the II of the vectors y to v - 1 behind y, the
@@ -531,15 +545,24 @@ def check_channel_timing(report):
                  [(0, 1, False), (1, 2, True), (3, 1, True), (50, 1, True), (51, 1, True)]]
     handshakes = [
         # job 2 waits for the bank that job 0 frees
-        ([105, None, None, None], [0, 2, 49, 105]),
+        ([105, None, None, None], False, [0, 2, 49, 105]),
         # job 2 waits for the marker of job 1, and job 3 cannot be predicted while the bank of
         # job 1 has no FREE cycle
-        ([45, None, None, None], [0, 2, 49, 81]),
+        ([45, None, None, None], False, [0, 2, 49, 81]),
+        # after reset the beat presented in cycle 0 is taken in cycle 1, and the drop of tready
+        # after its matrix moves with it
+        ([105, None, None, None], True, [1, 3, 49, 105]),
     ]
-    for free_cycles, expected in handshakes:
-        got = model.channel_handshakes(presented, [one_row] * 4, free_cycles)
+    for free_cycles, after_reset, expected in handshakes:
+        got = model.channel_handshakes(presented, [one_row] * 4, free_cycles, after_reset)
         if got != expected:
             failures.append(f"channel handshakes {got}, expected {expected}")
+
+    # a beat offered in reset is recorded as presented in cycle 0 and is taken in cycle 1
+    got = model.channel_handshakes([{"present": 0, "subcarrier": 1, "last": True}], [one_row],
+                                   [None])
+    if got != [1]:
+        failures.append(f"first beat after reset taken in cycle {got}, expected [1]")
     report.append(f"channel timing: {len(cases) + len(handshakes)} cases")
     return failures
 

@@ -37,6 +37,8 @@ module lsd_tb;
   localparam logic [31:0] CfgMask = 32'h7F0F_F377;
   // Fields that the figures depend on (NT, MOD and K)
   localparam logic [31:0] FiguresMask = 32'h0000_F307;
+  // No beat or APB access is taken in cycle 0 after reset (interface document, Reset and flush)
+  localparam int FirstAcceptCycle = 1;
 
   typedef struct {
     logic [31:0] word;
@@ -1592,10 +1594,11 @@ module lsd_tb;
       if (epochs[e].finish == "reset") reset_epoch(e);
     join
 
-    if (after_reset && chan_source.handshake_cycle[epochs[e].chan_base] != 0)
+    if (after_reset && chan_source.handshake_cycle[epochs[e].chan_base] != FirstAcceptCycle)
       fail($sformatf(
-           "the first channel beat after reset was taken in cycle %0d, not 0",
-           chan_source.handshake_cycle[epochs[e].chan_base]
+           "the first channel beat after reset was taken in cycle %0d, not %0d",
+           chan_source.handshake_cycle[epochs[e].chan_base],
+           FirstAcceptCycle
            ));
     if (epochs[e].finish == "none") begin
       if (chan_source.aborted || vec_source.aborted) fail($sformatf("epoch %0d stopped early", e));
