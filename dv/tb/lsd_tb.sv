@@ -1594,7 +1594,7 @@ module lsd_tb;
       if (epochs[e].finish == "reset") reset_epoch(e);
     join
 
-    if (after_reset && chan_source.handshake_cycle[epochs[e].chan_base] != FirstAcceptCycle)
+    if (after_reset && chan_source.handshake_cycle[epochs[e].chan_base] != 64'(FirstAcceptCycle))
       fail($sformatf(
            "the first channel beat after reset was taken in cycle %0d, not %0d",
            chan_source.handshake_cycle[epochs[e].chan_base],
