@@ -40,6 +40,35 @@ ENTRY_FIELDS = ("length", "rate", "limit", "early_stop", "codewords", "shorten_b
                 "puncture_base", "puncture_extra", "repeat_base", "repeat_extra")
 
 
+# Reset release. Cycles count from the release of rst_n: cycle 0 is the first cycle whose closing
+# clock edge samples it high, and IN_RESET stands for a cycle while it is low.
+IN_RESET = -1
+FIRST_ACCEPT_CYCLE = 1
+
+# Where the first input beat and the APB access phase of a segment that starts at reset begin,
+# for each way the testbench offers them
+RESET_OFFERS = {"cycle1": {"beat": 1, "access": 2},
+                "cycle0": {"beat": 0, "access": 1},
+                "in_reset": {"beat": IN_RESET, "access": IN_RESET}}
+
+# An access whose setup phase fell in reset completes with pslverr and changes nothing
+# (interface document, Registers)
+ERROR_AFTER_RESET_SETUP = True
+
+
+def after_reset(offer):
+    """Handshakes of the first beat and of an APB write offered at reset, with the job buffer empty.
+
+    Neither is taken before FIRST_ACCEPT_CYCLE, so a beat or an access phase that starts in reset
+    or in cycle 0 waits for it, and one that starts later is taken when it is offered.
+    """
+    timing = RESET_OFFERS[offer]
+    setup_in_reset = timing["access"] <= 0
+    return {"beat_taken": max(timing["beat"], FIRST_ACCEPT_CYCLE),
+            "access_done": max(timing["access"], FIRST_ACCEPT_CYCLE),
+            "access_error": setup_in_reset and ERROR_AFTER_RESET_SETUP}
+
+
 def reset_entry():
     entry = dict.fromkeys(ENTRY_FIELDS, 0)
     entry["limit"] = 8

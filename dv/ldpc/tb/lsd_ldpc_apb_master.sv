@@ -19,6 +19,14 @@ module lsd_ldpc_apb_master (
   longint access_cycle = 0;
   int wait_cycles = 0;
 
+  // Where a transfer called in reset places its setup phase: after the first clock edge that
+  // follows the rise of rst_n (SetupCycle1), as rst_n rises (SetupCycle0) or at once
+  // (SetupInReset), so that its access phase also starts in reset and runs across the release
+  localparam int SetupCycle1 = 0;
+  localparam int SetupCycle0 = 1;
+  localparam int SetupInReset = 2;
+  int reset_setup = SetupCycle1;
+
   initial begin
     paddr   = 'x;
     psel    = 1'b0;
@@ -39,13 +47,17 @@ module lsd_ldpc_apb_master (
   endtask
 
   // One transfer. Outputs change a short skew after the clock edge. Called in reset, the setup
-  // phase follows the first clock edge after the rise of rst_n, the first cycle after reset.
+  // phase starts as reset_setup says.
   task automatic transfer(input logic [11:0] address, input logic is_write, input logic [31:0] data,
                           input logic [3:0] strobe, output logic [31:0] read_data,
                           output logic error);
-    if (!rst_n) @(posedge rst_n);
-    @(posedge clk);
-    #100ps;
+    if (!rst_n && reset_setup == SetupCycle0) begin
+      @(posedge rst_n);
+    end else if (rst_n || reset_setup != SetupInReset) begin
+      if (!rst_n) @(posedge rst_n);
+      @(posedge clk);
+      #100ps;
+    end
 
     // Setup phase
     paddr   = address;

@@ -38,6 +38,14 @@ module lsd_ldpc_axis_source #(
   bit abort_request = 0;
   bit busy = 0;
 
+  // Where a run started in reset offers its first beat: after the first clock edge that follows
+  // the rise of rst_n (OfferCycle1), as rst_n rises (OfferCycle0) or at once (OfferInReset). A
+  // beat offered in reset records cycle -1 as its presentation.
+  localparam int OfferCycle1 = 0;
+  localparam int OfferCycle0 = 1;
+  localparam int OfferInReset = 2;
+  int reset_offer = OfferCycle1;
+
   initial begin
     tvalid = 1'b0;
     tdata  = 'x;
@@ -107,18 +115,43 @@ module lsd_ldpc_axis_source #(
 
   // Presents beats first to first + count - 1 and returns after the last handshake, or at a
   // reset or an abort. Outputs change a short skew after the clock edge. Called in reset, the
-  // first beat is presented after the first clock edge that follows the rise of rst_n, so it can
-  // be taken in the first cycle after reset.
+  // first beat is offered as reset_offer says.
   task automatic send_range(input int first, input int count);
     int index = first;
     longint start;
+    bit in_reset = !rst_n && reset_offer == OfferInReset;
     busy = 1;
     abort_request = 0;
-    if (!rst_n) @(posedge rst_n);
-    @(posedge clk);
-    #100ps;
+    if (!rst_n && reset_offer == OfferCycle0) begin
+      @(posedge rst_n);
+    end else if (!in_reset) begin
+      if (!rst_n) @(posedge rst_n);
+      @(posedge clk);
+      #100ps;
+    end
     start = longint'(cycle);
     while (index < first + count && !abort_request) begin
+      if (in_reset) begin
+        // The first beat is offered in reset and stays offered across the release
+        tvalid = 1'b1;
+        tdata  = beat_data[index];
+        tuser  = beat_user[index];
+        tlast  = beat_last[index];
+        tside  = beat_side[index];
+        present_cycle.push_back(-1);
+        in_reset = 0;
+        @(posedge rst_n);
+        @(posedge clk);
+        while (rst_n && !tready) @(posedge clk or negedge rst_n);
+        if (!rst_n) begin
+          void'(present_cycle.pop_back());
+          break;
+        end
+        handshake_cycle.push_back(longint'(cycle));
+        index++;
+        #100ps;
+        continue;
+      end
       if ((gap_percent > 0 && int'(random_state % 100) < gap_percent)
           || (pace > 0 && longint'(cycle) < start + longint'(pace) * longint'(index) - longint'(pace) * longint'(first))) begin
         if (gap_percent > 0) random_state = next_random(random_state);

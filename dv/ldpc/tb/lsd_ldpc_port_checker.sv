@@ -92,8 +92,8 @@ module lsd_ldpc_port_checker #(
         flush_request = psel && penable && pready && pwrite && paddr == RegCtrl && pwdata[0];
 
         // Input buffer: a refused beat is flagged when fewer than six items and fewer than two
-        // codewords are held (taken from the input, last beat not yet output), except at the
-        // first edge after reset and in the cycle after FLUSH. With more held, six items may wait
+        // codewords are held (taken from the input, last beat not yet output), except in cycle 0
+        // after reset and in the cycle after FLUSH. With more held, six items may wait
         // for their slots or two codewords fill both buffer halves, which the checker cannot see.
         if (s_axis_llr_tvalid && !s_axis_llr_tready && !after_reset && !after_flush) begin
           if (in_flight.size() < 6 && held_codewords < 2) begin
@@ -113,6 +113,11 @@ module lsd_ldpc_port_checker #(
         end
         if (after_flush && s_axis_llr_tready)
           error("s_axis_llr_tready high in the cycle after FLUSH");
+
+        // Nothing is taken in cycle 0, which this first edge after reset closes
+        if (after_reset && (s_axis_llr_tready || pready))
+          error($sformatf("s_axis_llr_tready=%b pready=%b in cycle 0 after reset", s_axis_llr_tready,
+                          pready));
         after_reset = 0;
         after_flush = 0;
 

@@ -32,9 +32,15 @@ module tb_lsd_ldpc #(
   localparam int TriggerInputBeats = 1;
   localparam int TriggerCycles = 2;
 
+  // How a segment that starts at reset offers its first beat and APB write
+  localparam int AtResetNone = 0;
+  localparam int AtResetCycle1 = 1;
+  localparam int AtResetCycle0 = 2;
+  localparam int AtResetInReset = 3;
+
   typedef struct {
     bit program_table;
-    bit at_reset;
+    int at_reset;
     int end_kind;
     int trigger;
     int trigger_value;
@@ -49,6 +55,10 @@ module tb_lsd_ldpc #(
     int framing;
     int config_errors;
     int irq_status;
+    // From the model, for a segment that starts at reset
+    int beat_taken;
+    int access_done;
+    bit access_error;
   } segment_t;
 
   typedef struct {
@@ -258,12 +268,12 @@ module tb_lsd_ldpc #(
   task automatic read_segment(input string folder);
     int fd;
     int fields;
-    int value  [16];
+    int value  [19];
     fd = $fopen({folder, "/segment.txt"}, "r");
     if (fd == 0) $fatal(1, "tb_lsd_ldpc: cannot open %s/segment.txt", folder);
     fields = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         value[0],
         value[1],
         value[2],
@@ -279,12 +289,16 @@ module tb_lsd_ldpc #(
         value[12],
         value[13],
         value[14],
-        value[15]
+        value[15],
+        value[16],
+        value[17],
+        value[18]
     );
     $fclose(fd);
-    if (fields != 16) $fatal(1, "tb_lsd_ldpc: %s/segment.txt cannot be parsed", folder);
+    if (fields != 19 || value[1] < AtResetNone || value[1] > AtResetInReset)
+      $fatal(1, "tb_lsd_ldpc: %s/segment.txt cannot be parsed", folder);
     segment.program_table = value[0] != 0;
-    segment.at_reset = value[1] != 0;
+    segment.at_reset = value[1];
     segment.end_kind = value[2];
     segment.trigger = value[3];
     segment.trigger_value = value[4];
@@ -299,6 +313,9 @@ module tb_lsd_ldpc #(
     segment.framing = value[13];
     segment.config_errors = value[14];
     segment.irq_status = value[15];
+    segment.beat_taken = value[16];
+    segment.access_done = value[17];
+    segment.access_error = value[18] != 0;
   endtask
 
   task automatic read_jobs(input string path);
@@ -632,22 +649,62 @@ module tb_lsd_ldpc #(
     if (expected_data.size() != segment.output_beats || items.size() != segment.items)
       $fatal(1, "tb_lsd_ldpc: %s does not add up", folder);
 
-    // A segment that starts at reset sends its first beat and an APB access in the first
-    // cycle after reset, with the job table at its reset values
+    // A segment that starts at reset offers its first beat and an APB write of IRQ_ENABLE in
+    // reset, in cycle 0 or in cycle 1, with the job table at its reset values. Neither may be
+    // taken before cycle 1, and the model gives the cycles in which both are taken.
     in_base  = llr_source.accepted();
     out_base = bits_sink.received();
-    if (segment.at_reset) begin
+    if (segment.at_reset != AtResetNone) begin
+      logic error;
+      logic [31:0] enable;
       if (rst_n) $fatal(1, "tb_lsd_ldpc: segment %0d starts at reset out of reset", number);
+      case (segment.at_reset)
+        AtResetCycle0: begin
+          llr_source.reset_offer = llr_source.OfferCycle0;
+          apb.reset_setup = apb.SetupCycle0;
+        end
+        AtResetInReset: begin
+          llr_source.reset_offer = llr_source.OfferInReset;
+          apb.reset_setup = apb.SetupInReset;
+        end
+        AtResetCycle1: begin
+          llr_source.reset_offer = llr_source.OfferCycle1;
+          apb.reset_setup = apb.SetupCycle1;
+        end
+        default: $fatal(1, "tb_lsd_ldpc: segment %0d starts at reset in way %0d", number,
+                        segment.at_reset);
+      endcase
       fork
-        write_register(RegIrqEnable, 32'hF);
+        apb.write(RegIrqEnable, 32'hF, error);
         llr_source.send_range(beat_base, segment.input_beats);
         leave_reset(segment.hold);
       join
+      llr_source.reset_offer = llr_source.OfferCycle1;
+      apb.reset_setup = apb.SetupCycle1;
       $display(
-          "tb_lsd_ldpc: after reset, APB access phase in cycle %0d, first beat offered in cycle %0d and taken in cycle %0d",
-          apb.access_cycle, llr_source.present_cycle[in_base], llr_source.handshake_cycle[in_base]);
-      if (llr_source.present_cycle[in_base] != 1 || apb.access_cycle != 2)
-        fail("the first beat or the APB setup phase missed the first cycle after reset");
+          "tb_lsd_ldpc: after reset, APB write done in cycle %0d with pslverr=%0d, first beat offered in cycle %0d and taken in cycle %0d",
+          apb.access_cycle, error, llr_source.present_cycle[in_base],
+          llr_source.handshake_cycle[in_base]);
+      if (llr_source.handshake_cycle[in_base] != longint'(segment.beat_taken))
+        fail($sformatf(
+             "the first beat after reset was taken in cycle %0d, the model gives %0d",
+             llr_source.handshake_cycle[in_base],
+             segment.beat_taken
+             ));
+      if (apb.access_cycle != longint'(segment.access_done) || error !== segment.access_error)
+        fail($sformatf(
+             "the APB write after reset completed in cycle %0d with pslverr=%0d, the model gives cycle %0d with pslverr=%0d",
+             apb.access_cycle,
+             error,
+             segment.access_done,
+             segment.access_error
+             ));
+
+      // The write took effect exactly when it completed without pslverr
+      read_register(RegIrqEnable, enable);
+      if (enable !== (segment.access_error ? 32'h0 : 32'hF))
+        fail($sformatf("IRQ_ENABLE after the write at reset reads 0x%08h", enable));
+      if (segment.access_error) write_register(RegIrqEnable, 32'hF);
     end else begin
       if (!rst_n) begin
         leave_reset(segment.hold);
@@ -839,18 +896,24 @@ module tb_lsd_ldpc #(
     bits_sink.set_ready(random_ready, ready_percent, seed);
     totals = '{0, 0, 0, 0, 0};
 
-    // Reset, then every segment in turn
+    // Reset, then every segment in turn. A first segment that starts at reset releases the reset
+    // itself.
     #1ns;
     rst_n = 1'b0;
-    leave_reset(4);
-    write_register(RegIrqEnable, 32'hF);
+    read_segment({case_dir, "/segment0"});
+    if (segment.at_reset == AtResetNone) begin
+      leave_reset(4);
+      write_register(RegIrqEnable, 32'hF);
+    end else begin
+      @(posedge clk);
+    end
     for (int number = 0; number < segments; number++) begin
       automatic bit next_at_reset = 0;
       segment_number = number;
       if (number + 1 < segments) begin
         automatic segment_t saved = segment;
         read_segment($sformatf("%s/segment%0d", case_dir, number + 1));
-        next_at_reset = segment.at_reset;
+        next_at_reset = segment.at_reset != AtResetNone;
         segment = saved;
       end
       run_segment(number, next_at_reset);

@@ -35,6 +35,8 @@ COPY = 24
 START = 1
 
 END_KINDS = {"none": 0, "flush": 1, "reset": 2}
+# How a segment that starts at reset offers its first beat and APB write (true is cycle1)
+AT_RESET = {"cycle1": 1, "cycle0": 2, "in_reset": 3}
 TRIGGERS = {"output_beats": 0, "input_beats": 1, "cycles": 2}
 
 
@@ -259,13 +261,23 @@ def build_segment(folder, description, seed, t_max):
         first = sum(len(item.beats()) for item in items[:end["at_item"]])
         value = first + end.get("at_beat", 0)
     counters = decoder.counters
+    at_reset = description.get("at_reset", False)
+    if at_reset is True:
+        at_reset = "cycle1"
+    if at_reset and at_reset not in AT_RESET:
+        fail(f"unknown at_reset {at_reset}")
+    release = stream.after_reset(at_reset) if at_reset else {"beat_taken": -1, "access_done": -1,
+                                                             "access_error": False}
+    if at_reset == "in_reset" and end.get("hold", 4) < 2:
+        fail("an access phase in reset needs a hold of two cycles or more")
     with open(folder / "segment.txt", "w") as out:
-        fields = [int(program), int(description.get("at_reset", False)), END_KINDS[kind],
+        fields = [int(program), AT_RESET.get(at_reset, 0), END_KINDS[kind],
                   TRIGGERS[trigger], value, end.get("wait", 0),
                   int(end.get("expect_full", False)), end.get("hold", 4), len(beats),
                   output_beats, len(items), counters["codewords"],
                   counters["criterion_fail"], counters["framing"], counters["config"],
-                  decoder.irq_status]
+                  decoder.irq_status, release["beat_taken"], release["access_done"],
+                  int(release["access_error"])]
         out.write(" ".join(str(field) for field in fields) + "\n")
     return items
 
