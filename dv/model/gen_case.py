@@ -143,6 +143,11 @@ RESET_WORD = cfg_word({"nt": 1, "nr": 1, "modulation": 0, "k": 4, "llr_shift": 0
                        "llr_clip": 127})
 EVENTS = ("clip", "midpoint", "lattice", "zero_rho", "ped_tie")
 ENDS = ("none", "flush", "reset")
+# Ways traffic meets a reset release, and the entry that the testbench writes at it
+RELEASES = ("cycle0", "in_reset")
+RELEASE_ENTRY = 15
+RELEASE_WORD = cfg_word({"nt": 2, "nr": 2, "modulation": 1, "k": 8, "llr_shift": 0,
+                         "llr_clip": 127})
 
 
 def channel_rows(rng, job, cfg, cfg_index, subcarriers, nv, junk):
@@ -208,9 +213,13 @@ def generate(case, out):
     vectors_meta = []
     jobs_meta = []
     epochs_meta = []
-    previous_end = "none"
+    # A first epoch with a release starts at the reset like the epoch after a mid-run reset
+    previous_end = "reset" if epochs[0].get("release") else "none"
 
     for epoch_number, epoch in enumerate(epochs):
+        release = epoch.get("release", "cycle0" if previous_end == "reset" else None)
+        if release is not None and (previous_end != "reset" or release not in RELEASES):
+            raise ValueError(f"epoch {epoch_number} cannot have release {release}")
         end = epoch.get("end", {"kind": "none"})
         if end["kind"] not in ENDS:
             raise ValueError(f"unknown epoch end {end['kind']}")
@@ -231,6 +240,9 @@ def generate(case, out):
             nt, nr = cfg["nt"], cfg["nr"]
             cfg_index = job.get("cfg_index", 0)
             word = cfg_word(cfg)
+            if release and (cfg_index == RELEASE_ENTRY or job.get("sync")):
+                raise ValueError(f"a job at a release can use neither entry {RELEASE_ENTRY} "
+                                 f"nor sync")
             if apb.get(cfg_index, word) != word:
                 raise ValueError(f"configuration entry {cfg_index} used with two values")
             if cfg_index not in apb:
@@ -337,7 +349,7 @@ def generate(case, out):
                             "channel_beats": len(chan_lines) - chan_start,
                             "vector_beats": len(vec_lines) - vec_start,
                             "apb_writes": len(epoch_writes), "end": end["kind"],
-                            "take": end.get("take", 0)})
+                            "take": end.get("take", 0), "release": release or "none"})
         previous_end = end["kind"]
 
     # refused writes go last, to entries that no job uses
@@ -346,12 +358,14 @@ def generate(case, out):
             raise ValueError(f"refused write to entry {index}, which a job uses")
         apb_lines.append(f"W {CFG_BASE + 16 * index:03x} {word:08x}")
     epochs_meta[0]["apb_writes"] += len(case.get("refused_writes", []))
-    if len(epochs) > 1 and case.get("refused_writes"):
-        raise ValueError("refused writes are supported with one epoch only")
+    if case.get("refused_writes") and (len(epochs) > 1 or epochs[0].get("release")):
+        raise ValueError("refused writes are supported with one epoch and no release only")
 
     # figures of every configuration in use and of the reset entry, so that the testbench takes
     # the latency from the model
     words = {RESET_WORD} | {cfg_word(job["cfg"]) for job in jobs_meta}
+    if any(epoch["release"] != "none" for epoch in epochs_meta):
+        words.add(RELEASE_WORD)
     table = []
     for word in sorted(words):
         p, ii, latency, _ = model.figures(word & 7, word >> 8 & 3, word >> 12 & 15, num_cores)
@@ -367,6 +381,8 @@ def generate(case, out):
         "vector_beats": len(vec_lines),
         "llr_beats": len(llr_lines),
         "apb_writes": len(apb_lines),
+        "release_entry": RELEASE_ENTRY,
+        "release_word": RELEASE_WORD,
         "vectors": vectors_meta,
     }
 

@@ -67,17 +67,20 @@ module lsd_apb_master (
     pstrb   = 'x;
   endtask
 
-  // Read started in reset: the access phase is held while rst_n is low, where pready must stay
-  // low, and a new transfer starts as the reset is released, so its setup phase is the first
-  // cycle after reset.
-  task automatic read_across_reset(input logic [11:0] address, output logic [31:0] read_data,
-                                   output logic error, output int ready_in_reset, output int waits);
+  // Transfer started in reset: its access phase is held while rst_n is low, where pready must
+  // stay low. With hold_access the access phase runs on across the release, so cycle 0 is part of
+  // it. Otherwise a new setup phase starts as the reset is released, in cycle 0. waits counts the
+  // cycles of the access phase from cycle 0 on with pready low.
+  task automatic access_across_reset(input logic [11:0] address, input logic is_write,
+                                     input logic [31:0] data, input bit hold_access,
+                                     output logic [31:0] read_data, output logic error,
+                                     output int ready_in_reset, output int waits);
     ready_in_reset = 0;
     waits = 0;
     paddr   = address;
-    pwrite  = 1'b0;
-    pwdata  = 'x;
-    pstrb   = 4'b0000;
+    pwrite  = is_write;
+    pwdata  = is_write ? data : 'x;
+    pstrb   = is_write ? 4'b1111 : 4'b0000;
     pprot   = 3'b000;
     psel    = 1'b1;
     penable = 1'b0;
@@ -89,11 +92,12 @@ module lsd_apb_master (
       if (!rst_n && pready) ready_in_reset++;
     end
 
-    // Setup phase in the first cycle after reset
-    penable = 1'b0;
-    @(posedge clk);
-    #100ps;
-    penable = 1'b1;
+    if (!hold_access) begin
+      penable = 1'b0;
+      @(posedge clk);
+      #100ps;
+      penable = 1'b1;
+    end
     @(posedge clk);
     while (!pready) begin
       waits++;
@@ -106,6 +110,7 @@ module lsd_apb_master (
     penable = 1'b0;
     paddr   = 'x;
     pwrite  = 1'bx;
+    pwdata  = 'x;
     pstrb   = 'x;
   endtask
 

@@ -116,6 +116,9 @@ module lsd_axis_source #(
   bit abort_request = 0;
   bit aborted = 0;
   bit presenting = 0;
+  // A run started in reset offers its first beat at once instead of as the reset is released.
+  // That beat is recorded as presented in cycle 0, the first cycle it can be seen in.
+  bit offer_in_reset = 0;
 
   task automatic drop();
     tvalid = 1'b0;
@@ -129,19 +132,31 @@ module lsd_axis_source #(
   // Outputs change a short skew after the clock edge with blocking assignments, because the
   // simulator can drop the second of two nonblocking assignments that one suspended process makes
   // in a time step. Called in reset, the first beat is presented as the reset is released, so it
-  // can be taken in the first cycle after reset. A reset or an abort request ends the run.
+  // is offered in cycle 0, or with offer_in_reset in reset. A reset or an abort request ends the
+  // run.
   task automatic send_range(input int first, input int count);
     int index = first;
+    bit in_reset = !rst_n && offer_in_reset;
     abort_request = 0;
     aborted = 0;
-    if (!rst_n) begin
+    if (in_reset) begin
+      tvalid = 1'b1;
+      tdata = beat_data[index];
+      tuser = beat_user[index];
+      tlast = beat_last[index];
+      presenting = 1;
+      @(posedge rst_n);
+    end else if (!rst_n) begin
       @(posedge rst_n);
     end else begin
       @(posedge clk);
       #100ps;
     end
     while (index < first + count) begin
-      if (gap_percent > 0 && int'(random_state % 100) < gap_percent) begin
+      if (in_reset) begin
+        // The beat offered in reset stays offered, with no gap before it
+        in_reset = 0;
+      end else if (gap_percent > 0 && int'(random_state % 100) < gap_percent) begin
         random_state = next_random(random_state);
         tvalid = 1'b0;
         @(posedge clk or negedge rst_n);

@@ -60,6 +60,8 @@ module lsd_tb;
   // An epoch runs from reset or flush to the next reset or flush
   typedef struct {
     string finish;
+    // How traffic meets the reset release that starts the epoch: none, cycle0 or in_reset
+    string release_kind;
     int take;
     int first_job;
     int jobs;
@@ -258,6 +260,9 @@ module lsd_tb;
   string meta[string];
   epoch_t epochs[$];
   int model_latency[logic [31:0]];
+  // Entry that the APB write at a reset release writes, and its value, from meta.json
+  int release_entry;
+  int release_word;
   string trace_path = "";
 
   // Expectations derived from the stimulus
@@ -556,6 +561,10 @@ module lsd_tb;
     end
     if (!model_latency.exists(CfgReset & FiguresMask))
       $fatal(1, "lsd_tb: meta.json gives no figures for the reset entry");
+    meta_int("release_entry", release_entry);
+    meta_int("release_word", release_word);
+    if (release_entry < 0 || release_entry >= TableEntries || !cfg_legal(32'(release_word)))
+      $fatal(1, "lsd_tb: meta.json gives no legal release entry");
     for (int i = 0; i < count; i++) begin
       int   word;
       int   value;
@@ -603,6 +612,14 @@ module lsd_tb;
         $fatal(1, "lsd_tb: epoch %0d ends with unknown %s", e, epoch.finish);
       if (epoch.finish != "none" && e == count - 1)
         $fatal(1, "lsd_tb: the last epoch must run to its end");
+      if (!meta.exists($sformatf("epochs.%0d.release", e)))
+        $fatal(1, "lsd_tb: meta.json gives no release for epoch %0d", e);
+      epoch.release_kind = meta[$sformatf("epochs.%0d.release", e)];
+      if (epoch.release_kind != "none" && epoch.release_kind != "cycle0"
+          && epoch.release_kind != "in_reset")
+        $fatal(1, "lsd_tb: epoch %0d has unknown release %s", e, epoch.release_kind);
+      if (e > 0 && (epoch.release_kind == "none") == (epochs[e-1].finish == "reset"))
+        $fatal(1, "lsd_tb: epoch %0d has release %s", e, epoch.release_kind);
       meta_int($sformatf("epochs.%0d.take", e), epoch.take);
       meta_int($sformatf("epochs.%0d.jobs", e), epoch.jobs);
       meta_int($sformatf("epochs.%0d.channel_beats", e), epoch.chan_beats);
@@ -848,8 +865,10 @@ module lsd_tb;
     expect_register(base + 12'hC, 32'hFFFF_FFFF, cfg.l, {what, " L"});
   endtask
 
-  // Reset: every ready, valid and irq output must stay low while rst_n is low
-  task automatic reset_design();
+  // Reset: every ready, valid and irq output must stay low while rst_n is low and both input
+  // tready and pready in cycle 0. With hold the reset stays asserted for the first epoch to
+  // release it.
+  task automatic reset_design(input bit hold);
     #1ns;
     rst_n = 1'b0;
     @(posedge clk);
@@ -866,8 +885,15 @@ module lsd_tb;
              irq
              ));
     end
+    if (hold) return;
     #100ps;
     rst_n = 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        check_cycle0_outputs();
+      end
+    join_none
   endtask
 
   // Writes of one epoch, each written entry read back with its figures
@@ -1538,12 +1564,33 @@ module lsd_tb;
            ));
   endtask
 
-  // Release after a mid-run reset, with an APB read and both inputs waiting for it
-  task automatic release_with_traffic();
-    logic [31:0] data;
+  // Nothing is taken in cycle 0, so both input tready and pready are low in it whatever is
+  // offered. Called at the clock edge that closes cycle 0.
+  task automatic check_cycle0_outputs();
+    if (s_axis_chan_tready !== 1'b0 || s_axis_vec_tready !== 1'b0 || pready !== 1'b0)
+      fail($sformatf(
+           "ready high in cycle 0 after reset: chan_tready=%b vec_tready=%b pready=%b",
+           s_axis_chan_tready,
+           s_axis_vec_tready,
+           pready
+           ));
+  endtask
+
+  // Release with traffic waiting. Both sources offer their first beat in cycle 0, or already in
+  // reset with in_reset, and an APB write of the release entry meets the release: its setup
+  // phase is cycle 0, or with in_reset its access phase runs from reset across cycle 0. Either
+  // way it completes in cycle 1, and the entry, its figures and the rest of the table are read
+  // back afterwards.
+  task automatic release_with_traffic(input int e);
+    bit in_reset = epochs[e].release_kind == "in_reset";
+    logic [31:0] unused_data;
     logic error;
     int ready_in_reset;
     int waits;
+    int expected_waits = in_reset ? FirstAcceptCycle : 0;
+    for (int j = epochs[e].first_job; j < epochs[e].first_job + epochs[e].jobs; j++)
+      if (jobs[j].cfg_index == release_entry || jobs[j].sync)
+        $fatal(1, "lsd_tb: job %0d of a released epoch uses entry %0d or sync", j, release_entry);
     fork
       begin
         repeat (2) begin
@@ -1552,27 +1599,32 @@ module lsd_tb;
         end
         #100ps;
         rst_n = 1'b1;
+        @(posedge clk);
+        check_cycle0_outputs();
       end
       begin
-        apb.read_across_reset(RegId, data, error, ready_in_reset, waits);
+        apb.access_across_reset(RegCfgBase + 12'(16 * release_entry), 1'b1, release_word, in_reset,
+                                unused_data, error, ready_in_reset, waits);
         if (ready_in_reset != 0) fail($sformatf("pready high in %0d reset cycles", ready_in_reset));
-        if (data !== IdValue || error !== 1'b0 || waits != 0)
+        if (error !== 1'b0 || waits != expected_waits)
           fail($sformatf(
-               "APB read of ID right after reset gave 0x%08h pslverr=%b with %0d waits",
-               data,
+               "APB write at the release (%s) gave pslverr=%b with %0d waits, expected %0d",
+               epochs[e].release_kind,
                error,
-               waits
+               waits,
+               expected_waits
                ));
+        expect_register(RegId, 32'hFFFF_FFFF, IdValue, "ID after reset");
         for (int i = 0; i < TableEntries; i++) begin
-          check_entry(i, CfgReset, $sformatf("entry %0d after the second reset", i));
-          live_table[i] = CfgReset;
+          live_table[i] = (i == release_entry) ? release_word : CfgReset;
+          check_entry(i, live_table[i], $sformatf("entry %0d after the release", i));
         end
       end
     join
   endtask
 
   task automatic run_epoch(input int e);
-    bit after_reset = e > 0 && epochs[e-1].finish == "reset";
+    bit after_reset = epochs[e].release_kind != "none";
     epoch_over = 0;
     epochs[e].chan_base = chan_source.accepted();
     epochs[e].vec_base = vec_source.accepted();
@@ -1585,11 +1637,13 @@ module lsd_tb;
     if (epochs[e].finish == "flush") llr_sink.stop_after = epochs[e].llr_base + epochs[e].take;
     $display("lsd_tb: epoch %0d starts in cycle %0d, ends with %s", e, cycle, epochs[e].finish);
 
+    chan_source.offer_in_reset = epochs[e].release_kind == "in_reset";
+    vec_source.offer_in_reset = epochs[e].release_kind == "in_reset";
     fork
       chan_source.send_range(epochs[e].first_chan, epochs[e].chan_beats);
       drive_vectors(e);
       collect_llr(e);
-      if (after_reset) release_with_traffic();
+      if (after_reset) release_with_traffic(e);
       if (epochs[e].finish == "flush") flush_epoch(e);
       if (epochs[e].finish == "reset") reset_epoch(e);
     join
@@ -1673,8 +1727,9 @@ module lsd_tb;
     vec_source.set_gaps(gap_percent, seed + 1);
     llr_sink.set_ready(random_ready, 50, seed + 2);
 
-    reset_design();
-    configure();
+    reset_design(epochs[0].release_kind != "none");
+    if (epochs[0].release_kind == "none") configure();
+    else irq_must_be_low = 1;
     for (int e = 0; e < epochs.size(); e++) run_epoch(e);
     write_trace();
 
