@@ -77,15 +77,27 @@ module lsd_chan_if
   lsd_qr_in_t out_q;
 
   // Input handshake
+  logic out_of_reset_q;
   logic marker_in_out;
   logic job_can_start;
   logic beat_accept;
+
+  // tready is held low in the first cycle after the release from this register rather than from
+  // rst_n, so the reset input has no path through logic to the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
 
   assign marker_in_out = out_valid_q && out_q.marker;
   assign job_can_start = chan_bank_free && !marker_owed_q && !marker_in_out;
 
   // tready comes from state only, never from the beat
-  assign s_axis_chan_tready = rst_n && (flush || (!asm_full_q && (in_job_q || job_can_start)));
+  assign s_axis_chan_tready = out_of_reset_q &&
+      (flush || (!asm_full_q && (in_job_q || job_can_start)));
   assign beat_accept = s_axis_chan_tvalid && s_axis_chan_tready && !flush;
 
   // Beat classification

@@ -187,6 +187,7 @@ module lsd_dispatch
   limit_t limit_q;
   logic next_nt_odd;
   logic rule_ok;
+  logic out_of_reset_q;
   logic ready;
   logic accept;
   logic join_phase_wait;
@@ -271,10 +272,19 @@ module lsd_dispatch
       (root_left_q[NUM_CORES-1] <= limit_q.core) &&
       (beat_left_q <= sched.beat_slack);
 
-  assign ready = advance[DISPATCH_LEAF_ACCEPT] && vec_bank_ok && !flush && rule_ok;
-  assign accept = ready && s_axis_vec_tvalid;
+  // No vector is taken in the first cycle after the release, whatever the bank shows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
 
-  assign s_axis_vec_tready = flush || ready;
+  assign ready = advance[DISPATCH_LEAF_ACCEPT] && vec_bank_ok && !flush && rule_ok;
+  assign accept = out_of_reset_q && ready && s_axis_vec_tvalid;
+
+  assign s_axis_vec_tready = out_of_reset_q && (flush || ready);
   assign vec_accept = accept;
   assign vec_first = accept && first_q;
   assign vec_last = accept && s_axis_vec_tlast;

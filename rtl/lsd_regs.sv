@@ -320,11 +320,22 @@ module lsd_regs
   end
 
   // Access phase
+  logic out_of_reset_q;
   logic access_done;
   logic access_refused;
   logic write_done;
 
-  assign pready = rst_n && psel && penable;
+  // An access phase in the first cycle after the release waits one cycle, because pready takes
+  // the reset from this register and not from rst_n
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign pready = out_of_reset_q && psel && penable;
   assign pslverr = pready && request_q.refuse;
   assign prdata = request_q.rdata;
 
