@@ -94,14 +94,28 @@ module lsd_jobs_checker
     flush_past_q <= flush;
   end
 
+  // Low in reset and in the first cycle after the release, high from the second on
+  logic released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= 1'b0;
+    end else begin
+      released_q <= 1'b1;
+    end
+  end
+
   a_apb_ready_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !pready);
+
+  a_apb_ready_after_release :
+  assert property (disable iff (1'b0) !released_q |-> !pready);
 
   a_apb_ready_in_access :
   assert property (pready |-> apb_access);
 
   a_apb_no_wait_state :
-  assert property (apb_access |-> pready);
+  assert property (apb_access && released_q |-> pready);
 
   a_apb_error_in_access :
   assert property (pslverr |-> pready);
@@ -202,6 +216,9 @@ module lsd_jobs_checker
     // Stream handshake
     a_chan_ready_in_reset :
     assert property (disable iff (1'b0) !rst_n |-> !s_axis_chan_tready);
+
+    a_chan_ready_after_release :
+    assert property (disable iff (1'b0) !released_q |-> !s_axis_chan_tready);
 
     a_chan_ready_in_flush :
     assert property (flush |-> s_axis_chan_tready);

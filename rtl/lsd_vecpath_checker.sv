@@ -331,10 +331,21 @@ module lsd_vecpath_checker
   rule_5_a :
   assert property (@(posedge clk) disable iff (!rst_n) vec_accept |-> rule_5);
 
+  // Low in reset and in the first cycle after the release, high from the second on
+  logic released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= 1'b0;
+    end else begin
+      released_q <= 1'b1;
+    end
+  end
+
   rule_needed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      advance && vec_bank_ok && !flush && rule_1 && rule_2 && rule_3 && rule_4 && rule_5 |->
-      s_axis_vec_tready);
+      released_q && advance && vec_bank_ok && !flush &&
+      rule_1 && rule_2 && rule_3 && rule_4 && rule_5 |-> s_axis_vec_tready);
 
   // Acceptance
   accept_needs_ready_a :
@@ -342,7 +353,8 @@ module lsd_vecpath_checker
       vec_accept |-> (advance && vec_bank_ok && !flush && s_axis_vec_tvalid && s_axis_vec_tready));
 
   flush_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> (s_axis_vec_tready && !vec_accept));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released_q && flush |-> (s_axis_vec_tready && !vec_accept));
 
   subcarrier_fits_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -351,6 +363,9 @@ module lsd_vecpath_checker
   // No tready in reset, whatever the other units drive
   reset_not_ready_a :
   assert property (@(posedge clk) !rst_n |-> !s_axis_vec_tready);
+
+  first_cycle_not_ready_a :
+  assert property (@(posedge clk) !released_q |-> !s_axis_vec_tready);
 
   // Queue bounds
   queue_no_overflow_a :
