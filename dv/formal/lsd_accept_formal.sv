@@ -284,9 +284,23 @@ module lsd_accept_formal
   rule_5_a :
   assert property (@(posedge clk) !rst_n || !vec_accept || rule_5);
 
-  // And the input is not held back once every condition holds
+  // No tready in the first cycle after the release, whatever the bank and the rules show
+  logic released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= 1'b0;
+    end else begin
+      released_q <= 1'b1;
+    end
+  end
+
+  first_cycle_a :
+  assert property (@(posedge clk) released_q || !s_axis_vec_tready);
+
+  // And from the second cycle on the input is not held back once every condition holds
   rule_needed_a :
-  assert property (@(posedge clk) !rst_n || flush || !vec_bank_ok ||
+  assert property (@(posedge clk) !released_q || flush || !vec_bank_ok ||
                    !(rule_1 && rule_2 && rule_3 && rule_4 && rule_5) || s_axis_vec_tready);
 
   // Lemmas for the induction: the dispatcher's down-counters against the history
