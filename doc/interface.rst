@@ -25,7 +25,7 @@ pwdata                 32      in     APB4 write data
 pstrb                  4       in     APB4 byte strobes
 pprot                  3       in     APB4 protection, ignored
 prdata                 32      out    APB4 read data
-pready                 1       out    APB4 ready, low while in reset
+pready                 1       out    APB4 ready, low in reset and in cycle 0 after it
 pslverr                1       out    APB4 error
 s_axis_chan_tvalid     1       in     channel rows
 s_axis_chan_tready     1       out
@@ -305,7 +305,37 @@ Reset and flush
 
 While ``rst_n`` is low, every ``tready``, ``m_axis_llr_tvalid``, ``pready`` and ``irq`` are low. All
 control state resets: the configuration table to its reset values, counters to zero, banks to FREE
-with job 0. The first cycle after the release accepts APB accesses and stream beats.
+with job 0.
+
+The cycles after the release are numbered from 0, and cycle 0 is the first cycle whose closing edge
+of ``clk`` samples ``rst_n`` high. This is the same cycle 0 from which slot cycles and advance
+cycles are counted. Each unit that drives a ready keeps a register that the reset clears and every
+clock edge sets, and its ready is that register ANDed with the unit's own condition. So every ready
+is low in reset and in cycle 0, and from cycle 1 on it follows the rules of this document. No
+output port depends on ``rst_n`` through logic.
+
+======================  =================================  ================================================
+port                    first cycle that can accept        transfer offered in reset or in cycle 0
+======================  =================================  ================================================
+``s_axis_chan_tready``  1                                  stays offered and is accepted in cycle 1, as the
+                                                           first beat of a job on the FREE bank 0
+``s_axis_vec_tready``   1, and only once a bank is READY   stays offered until its bank is READY and the
+                        for the vector's job               acceptance rule holds
+``pready``              1                                  an access phase in cycle 0 sees ``pready`` low
+                                                           and completes in cycle 1
+======================  =================================  ================================================
+
+For example, an APB read whose setup phase falls in the last cycle of reset has its access phase in
+cycle 0, waits there and completes in cycle 1 with the reset value. A read whose setup phase falls
+in cycle 0 completes in cycle 1 with no wait, as any access does. A write that completes in cycle 1
+takes effect from cycle 2. A source may keep a beat offered through reset, and nothing offered is
+lost, but the block takes nothing before cycle 1.
+
+``pready`` and ``pslverr`` are the only outputs that depend on inputs through logic, on ``psel``
+and ``penable``. We keep them so because APB4 completes an access in the cycle in which ``penable``
+is high, and a ready taken from a register would add a wait state to every access. Every other
+output is driven from a register, or from registers through the read of the output buffer
+(``m_axis_llr_tdata``, ``tuser`` and ``tlast``).
 
 FLUSH is set and cleared by software. From the cycle after the write that sets it, and while it
 stays set:
