@@ -508,7 +508,8 @@ module tb_lsd_chan
   // Between jobs tready follows the FREE state of the next job's bank
   task automatic check_ready(input logic ready);
     logic expected;
-    if (last_take_known && cycle <= closed_until) expected = 1'b0;
+    if (cycle == 0) expected = 1'b0;
+    else if (last_take_known && cycle <= closed_until) expected = 1'b0;
     else if (job_open) expected = 1'b1;
     else expected = bank_state[jobs_ended%2] == BANK_FREE;
     check(ready == expected, $sformatf(
@@ -1020,19 +1021,29 @@ module tb_lsd_chan
           llr_clip: 7'd127
       };
     end
+    // A job on the reset configuration, offered in reset. Its first beat waits through cycle 0
+    // after the release and is taken in cycle 1, whose closing edge is edge 2 here.
+    first_groups = {group(1, 1), group(2, 1)};
+    queue_job(0, first_groups, 0, 1, 0);
     repeat (4) @(negedge clk);
     #(SETTLE);
-    check(!s_axis_chan_tready, "tready low in reset");
+    check(s_axis_chan_tvalid && !s_axis_chan_tready, "beat offered and tready low in reset");
     @(negedge clk);
     rst_n = 1'b1;
     #(SETTLE);
-    check(s_axis_chan_tready, "tready high in the first cycle after reset");
-
-    // A job on the reset configuration
-    first_groups = {group(1, 1), group(2, 1)};
-    queue_job(0, first_groups, 0, 1, 0);
+    check(s_axis_chan_tvalid && !s_axis_chan_tready,
+          "beat offered and tready low in the first cycle after reset");
+    @(negedge clk);
+    #(SETTLE);
+    check(s_axis_chan_tready, "tready high in the second cycle after reset");
     wait_idle();
     compare_items();
+    check(first_accept_edge.exists(0) && first_accept_edge[0] == 2, $sformatf(
+          "first beat after reset taken at edge %0d, expected 2",
+          first_accept_edge.exists(
+              0
+          ) ? first_accept_edge[0] : 0
+          ));
 
     test_every_nr();
     test_throughput();

@@ -379,8 +379,9 @@ module tb_lsd_regs
         rst_n = 1'b1;
       end
     join
+    // Four wait cycles in reset and one in the first cycle after the release
     check(data == ID_VALUE && !error, "read held in reset");
-    check(u_apb.wait_cycles == 4, $sformatf(
+    check(u_apb.wait_cycles == 5, $sformatf(
           "read held in reset waited %0d cycles", u_apb.wait_cycles));
 
     // A write held in reset takes effect after the release
@@ -401,6 +402,8 @@ module tb_lsd_regs
       end
     join
     check(!error, "write held in reset refused");
+    check(u_apb.wait_cycles == 4, $sformatf(
+          "write held in reset waited %0d cycles", u_apb.wait_cycles));
     check_read(ADDR_IRQ_ENABLE);
 
     // Setup phase in the first cycle after the release
