@@ -101,6 +101,17 @@ def checked_paths(path):
     return paths
 
 
+def reset_outputs(path):
+    """Output ports that the reset reaches through logic, from the report of rst_n to every output."""
+    text = read(path).strip()
+    if text.endswith("no path is found") and "Endpoint" not in text:
+        return []
+    ends = [m.group(1) for m in map(ENDPOINT.match, text.splitlines()) if m]
+    if not ends:
+        raise ReportError(f"{path} is neither a path nor 'no path is found'")
+    return ends
+
+
 def macros(path):
     text = read(path)
     match = re.search(r"^\s+(\d+)\s+[\d.]+\s+fakeram\S*$", text, re.M)
@@ -135,6 +146,7 @@ def summarize(folder):
         "estimate": estimate_paths(folder / "estimate.txt"),
         "checked": checked_paths(folder / "timing.txt"),
         "internal": checked_paths(folder / "timing_internal.txt"),
+        "reset_outputs": reset_outputs(folder / "reset_outputs.txt"),
     }
 
 
@@ -175,6 +187,12 @@ def main():
         print(f"{run['run']}: worst register-to-register endpoints under ideal clocks")
         for p in run["internal"][: args.paths]:
             print(f"  {p['slack']:8.1f}  depth {p['depth']:3d}  {p['start']} -> {p['end']}")
+        if run["reset_outputs"]:
+            print(f"{run['run']}: FAIL: outputs reached from rst_n through logic: "
+                  + " ".join(run["reset_outputs"]))
+            failed = True
+        else:
+            print(f"{run['run']}: no path from rst_n to an output")
 
     return 1 if failed else 0
 
