@@ -4,6 +4,7 @@ BUILD := build
 VERILATOR ?= verilator
 SLANG ?= slang
 PYTHON ?= python3
+YOSYS ?= yosys
 
 RTL_F := rtl/lsd_top.f
 TESTS :=
@@ -41,6 +42,26 @@ test:
 
 timing-table:
 	$(PYTHON) dv/scripts/timing_table.py > doc/timing_table.rst
+
+# No output port depends on rst_n through logic, and only the listed ones on other inputs. The
+# structural checks of make elab include it for both shipped builds.
+PORT_PATHS_DIR := $(BUILD)/port_paths
+
+# $(call port_paths,run,top,file list,macro ports,macros,parameters,outputs that follow inputs)
+define port_paths
+	@mkdir -p $(PORT_PATHS_DIR)
+	PATHS_TOP=$(2) PATHS_FILELIST=$(3) PATHS_PORTS="$(4)" PATHS_MACROS="$(5)" PATHS_PARAMS="$(6)" \
+	  PATHS_CLOCK=clk PATHS_RESET=rst_n PATHS_COMB_OUTPUTS="$(7)" \
+	  $(YOSYS) -q -l $(PORT_PATHS_DIR)/$(1).log -c syn/port_paths.tcl
+	@grep '^port_paths: [a-z_]*: ' $(PORT_PATHS_DIR)/$(1).log
+endef
+
+.PHONY: port-paths
+elab: port-paths
+
+port-paths:
+	$(call port_paths,lsd_top,lsd_top,$(RTL_F),syn/fakeram7_256x256_ports.v,fakeram7_256x256,,pready pslverr)
+	$(call port_paths,lsd_top_1_64,lsd_top,$(RTL_F),syn/fakeram7_256x256_ports.v,fakeram7_256x256,NUM_CORES=1 STORE_DEPTH=64,pready pslverr)
 
 clean:
 	rm -rf $(BUILD)
