@@ -25,6 +25,16 @@ ldpc-lint:
 	    -Werror; \
 	done
 
+# No output port depends on rst_n through logic, and only the APB outputs that the interface
+# specification lists depend on other inputs. The structural checks of make ldpc-elab include it
+# for both shipped builds.
+.PHONY: ldpc-port-paths
+ldpc-elab: ldpc-port-paths
+
+ldpc-port-paths:
+	$(call port_paths,lsd_ldpc_top,lsd_ldpc_top,$(LDPC_RTL_F),$(LDPC_MACRO_PORTS),$(LDPC_MACROS),,prdata pslverr)
+	$(call port_paths,lsd_ldpc_top_1,lsd_ldpc_top,$(LDPC_RTL_F),$(LDPC_MACRO_PORTS),$(LDPC_MACROS),NUM_CORES=1,prdata pslverr)
+
 # Core counts outside the supported range must stop at elaboration, with the reason
 TESTS += ldpc_cores_limit
 LDPC_TESTS += ldpc_cores_limit
