@@ -4,7 +4,10 @@
 // what it has issued, with the code table looked up for every circulant a set has read.
 module lsd_ldpc_seq_formal
   import lsd_ldpc_pkg::*;
-(
+#(
+    // Largest layer weight of the code table that is compiled in
+    parameter int unsigned TABLE_WEIGHT = MAX_WEIGHT
+) (
     input logic              clk,
     input logic              flush,
     input logic              start_valid,
@@ -246,13 +249,47 @@ module lsd_ldpc_seq_formal
     end
   end
 
+  // Situations the proof must reach
+  logic write_ended;
+  logic [SLOTS-1:0] slot_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ended  <= 1'b0;
+      slot_written <= '0;
+    end else begin
+      write_ended <= write_valid && write.last;
+      if (write_valid) slot_written[write.slot] <= 1'b1;
+    end
+  end
+
+  // The full code table reaches only the first write phases within its bounded run
+  always_comb begin
+    if (check) begin
+      both_slots_written : cover (write_valid && write.position == '0 && slot_written[!write.slot]);
+`ifndef LSD_FORMAL_FULL_TABLE
+      pending_stall : cover (dut.read_want && dut.slot_pending_hit[dut.read_slot]);
+      sets_stall :
+      cover (dut.read_want && dut.read_first && dut.sets_full &&
+             !dut.slot_pending_hit[dut.read_slot]);
+      phases_back_to_back : cover (write_valid && write.position == '0 && write_ended);
+      early_stop_wait : cover (dut.result_wake);
+      early_stop_done : cover (done_valid && done_status.criterion);
+`endif
+    end
+  end
+
+  // The bounded run on the full code table leaves the lemmas out, because it needs no induction
+  // and their 66 table lookups would be most of its model
+`ifndef LSD_FORMAL_FULL_TABLE
+
   // Code table of every circulant that a set has read, and of the sequencer's own lookahead
-  circulant_t [STATE_SETS-1:0][MAX_WEIGHT-1:0] table_set;
+  circulant_t [STATE_SETS-1:0][TABLE_WEIGHT-1:0] table_set;
   circulant_t [SLOTS-1:0] table_slot;
   circulant_t table_write;
 
   for (genvar k = 0; k < STATE_SETS; k++) begin : g_set_table
-    for (genvar p = 0; p < MAX_WEIGHT; p++) begin : g_position
+    for (genvar p = 0; p < TABLE_WEIGHT; p++) begin : g_position
       lsd_ldpc_code_rom u_rom (
           .code_index(set_code_next[k]),
           .edge_index(set_first_next[k] + EDGE_W'(p)),
@@ -361,7 +398,7 @@ module lsd_ldpc_seq_formal
 
     open_expected = '0;
     for (int unsigned k = 0; k < STATE_SETS; k++) begin
-      for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
+      for (int unsigned p = 0; p < TABLE_WEIGHT; p++) begin
         if (held_next[k] && WEIGHT_W'(p) >= set_writes_next[k] && WEIGHT_W'(p) < set_reads_next[k]) begin
           open_expected[set_slot_next[k]][table_set[k][p].column] = 1'b1;
         end
@@ -450,7 +487,7 @@ module lsd_ldpc_seq_formal
           assert (table_set[k][0].position == '0);
           assert (dut.set_record_q[k].read_done == set_done_next[k]);
           assert (set_writes_next[k] <= set_reads_next[k] && set_reads_next[k] != '0 &&
-                           set_reads_next[k] <= WEIGHT_W'(MAX_WEIGHT));
+                           set_reads_next[k] <= WEIGHT_W'(TABLE_WEIGHT));
           assert (set_writes_next[k] == '0 || set_done_next[k]);
           assert (set_writes_next[k] == '0 || SET_W'(k) == write_set);
           assert (dut.slot_active_q[set_slot_next[k]]);
@@ -461,7 +498,7 @@ module lsd_ldpc_seq_formal
               (dut.set_record_q[k].final_iteration || dut.set_record_q[k].early_check)) begin
             assert (dut.slot_waiting_q[set_slot_next[k]] || !dut.slot_reads_left_q[set_slot_next[k]]);
             assert (!dut.set_record_q[k].final_iteration || !dut.slot_reads_left_q[set_slot_next[k]]);
-            for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
+            for (int unsigned p = 0; p < TABLE_WEIGHT; p++) begin
               if (WEIGHT_W'(p + 1) == set_reads_next[k]) assert (table_set[k][p].code_last);
             end
             for (int unsigned m = 0; m < STATE_SETS; m++) begin
@@ -470,7 +507,7 @@ module lsd_ldpc_seq_formal
               end
             end
           end
-          for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
+          for (int unsigned p = 0; p < TABLE_WEIGHT; p++) begin
             if (WEIGHT_W'(p) < set_reads_next[k]) begin
               assert (entry_real(table_set[k][p]));
               assert (table_set[k][p].position == POSITION_W'(p));
@@ -483,9 +520,9 @@ module lsd_ldpc_seq_formal
 
       // Columns left to write are distinct within a slot
       for (int unsigned k = 0; k < STATE_SETS; k++) begin
-        for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
+        for (int unsigned p = 0; p < TABLE_WEIGHT; p++) begin
           for (int unsigned m = 0; m < STATE_SETS; m++) begin
-            for (int unsigned q = 0; q < MAX_WEIGHT; q++) begin
+            for (int unsigned q = 0; q < TABLE_WEIGHT; q++) begin
               if ((m > k || m == k && q > p) && held_next[k] && held_next[m] &&
                   set_slot_next[k] == set_slot_next[m] &&
                   WEIGHT_W'(p) >= set_writes_next[k] && WEIGHT_W'(p) < set_reads_next[k] &&
@@ -574,5 +611,7 @@ module lsd_ldpc_seq_formal
       end
     end
   end
+
+`endif
 
 endmodule
