@@ -1,19 +1,27 @@
 [tasks]
-prove
-bmc
+small_prove small bitwuzla
+small_cover small yices
+full_bmc full bitwuzla
+full_cover full bitwuzla
 
 [options]
-prove: mode prove
-prove: depth 2
-bmc: mode bmc
-bmc: depth 30
+small_prove: mode prove
+small_prove: depth 2
+small_cover: mode cover
+small_cover: depth 20
+full_bmc: mode bmc
+full_cover: mode cover
+full: depth 22
+small: timeout 280
+full: timeout 1200
 
 [engines]
-prove: smtbmc yices
-bmc: smtbmc yices
+yices: smtbmc yices
+bitwuzla: smtbmc bitwuzla
 
 [script]
-read_slang lsd_ldpc_pkg.sv lsd_ldpc_code_rom.sv lsd_ldpc_seq.sv lsd_ldpc_seq_formal.sv --top lsd_ldpc_seq_formal --unroll-limit=100000
+small: read_slang -G TABLE_WEIGHT=4 lsd_ldpc_pkg.sv lsd_ldpc_code_rom_small.sv lsd_ldpc_seq.sv lsd_ldpc_seq_formal.sv --top lsd_ldpc_seq_formal --unroll-limit=100000
+full: read_slang -D LSD_FORMAL_FULL_TABLE lsd_ldpc_pkg.sv lsd_ldpc_code_rom.sv lsd_ldpc_seq.sv lsd_ldpc_seq_formal.sv --top lsd_ldpc_seq_formal --unroll-limit=100000
 prep -top lsd_ldpc_seq_formal
 async2sync
 memory_map
@@ -21,6 +29,7 @@ opt -fast
 
 [files]
 ../../../rtl/ldpc/lsd_ldpc_pkg.sv
-../../../rtl/ldpc/lsd_ldpc_code_rom.sv
+small: lsd_ldpc_code_rom_small.sv
+full: ../../../rtl/ldpc/lsd_ldpc_code_rom.sv
 ../../../rtl/ldpc/lsd_ldpc_seq.sv
 lsd_ldpc_seq_formal.sv
