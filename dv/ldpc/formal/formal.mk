@@ -4,7 +4,7 @@ LDPC_FORMAL_BUILD := $(BUILD)/ldpc_formal
 
 # Proof file and task, one per run. The runs of ldpc-formal fit the continuous integration, and
 # the bounded run on the full code table takes several minutes, so it has a target of its own.
-LDPC_FORMAL_RUNS := seq:small_prove seq:small_cover
+LDPC_FORMAL_RUNS := seq:small_prove seq:small_cover seq:small_bmc
 LDPC_FORMAL_FULL_RUNS := seq:full_bmc seq:full_cover
 
 .PHONY: ldpc-formal ldpc-formal-full

@@ -279,9 +279,9 @@ module lsd_ldpc_seq_formal
     end
   end
 
-  // The bounded run on the full code table leaves the lemmas out, because it needs no induction
-  // and their 66 table lookups would be most of its model
-`ifndef LSD_FORMAL_FULL_TABLE
+  // Bounded runs leave the lemmas out, because they need no induction and the lemmas would take
+  // most of their solver time
+`ifndef LSD_FORMAL_BOUNDED
 
   // Code table of every circulant that a set has read, and of the sequencer's own lookahead
   circulant_t [STATE_SETS-1:0][TABLE_WEIGHT-1:0] table_set;
