@@ -23,6 +23,7 @@ module lsd_ldpc_seq_formal
   localparam int unsigned QUEUE_W = 2;
   localparam int unsigned HOLDER_W = 3;
   localparam int unsigned WEIGHT_W = POSITION_W + 1;
+  localparam int unsigned AGE_W = $clog2(READ_TO_WRITE + 1);
 
   typedef struct packed {
     logic [EDGE_W-1:0]     edge_index;
@@ -105,6 +106,7 @@ module lsd_ldpc_seq_formal
   logic [STATE_SETS-1:0][WEIGHT_W-1:0] set_reads;
   logic [STATE_SETS-1:0][WEIGHT_W-1:0] set_writes;
   logic [STATE_SETS-1:0] set_done;
+  logic [STATE_SETS-1:0][AGE_W-1:0] set_age;
   logic [QUEUE_DEPTH-1:0][SET_W-1:0] queue;
   logic [QUEUE_W-1:0] queue_head;
   logic [QUEUE_W-1:0] queue_tail;
@@ -121,6 +123,7 @@ module lsd_ldpc_seq_formal
   logic [STATE_SETS-1:0][WEIGHT_W-1:0] set_reads_next;
   logic [STATE_SETS-1:0][WEIGHT_W-1:0] set_writes_next;
   logic [STATE_SETS-1:0] set_done_next;
+  logic [STATE_SETS-1:0][AGE_W-1:0] set_age_next;
   logic [QUEUE_DEPTH-1:0][SET_W-1:0] queue_next;
   logic [QUEUE_W-1:0] queue_head_next;
   logic [QUEUE_W-1:0] queue_tail_next;
@@ -143,6 +146,11 @@ module lsd_ldpc_seq_formal
     set_reads_next = set_reads;
     set_writes_next = set_writes;
     set_done_next = set_done;
+    for (int unsigned k = 0; k < STATE_SETS; k++) begin
+      set_age_next[k] = set_age[k];
+      if (set_done[k] && set_age[k] != AGE_W'(READ_TO_WRITE))
+        set_age_next[k] = set_age[k] + AGE_W'(1);
+    end
     queue_next = queue;
     queue_head_next = queue_head;
     queue_tail_next = queue_tail;
@@ -169,6 +177,7 @@ module lsd_ldpc_seq_formal
     if (read_valid) begin
       open_next[read.slot][read.column] = 1'b1;
       set_done_next[read.set] = read.last;
+      set_age_next[read.set] = AGE_W'(read.last);
       if (read.first) begin
         held_next[read.set] = 1'b1;
         set_slot_next[read.set] = read.slot;
@@ -195,6 +204,7 @@ module lsd_ldpc_seq_formal
       set_reads <= '0;
       set_writes <= '0;
       set_done <= '0;
+      set_age <= '0;
       queue <= '0;
       queue_head <= '0;
       queue_tail <= '0;
@@ -211,6 +221,7 @@ module lsd_ldpc_seq_formal
       set_reads <= set_reads_next;
       set_writes <= set_writes_next;
       set_done <= set_done_next;
+      set_age <= set_age_next;
       queue <= queue_next;
       queue_head <= queue_head_next;
       queue_tail <= queue_tail_next;
@@ -238,7 +249,8 @@ module lsd_ldpc_seq_formal
       end
       if (write_valid && !write_ongoing) begin
         write_phase_order :
-        assert (write.position == '0 && queue_count != '0 && write.set == queue[queue_head]);
+        assert (write.position == '0 && queue_count != '0 && write.set == queue[queue_head] &&
+                set_done[write.set] && set_age[write.set] == AGE_W'(READ_TO_WRITE));
       end
       if (read_push) begin
         set_free :
@@ -486,6 +498,8 @@ module lsd_ldpc_seq_formal
           assert (dut.set_record_q[k].first == table_set[k][0]);
           assert (table_set[k][0].position == '0);
           assert (dut.set_record_q[k].read_done == set_done_next[k]);
+          assert (dut.set_record_q[k].age == set_age_next[k]);
+          assert (set_done_next[k] || set_age_next[k] == '0);
           assert (set_writes_next[k] <= set_reads_next[k] && set_reads_next[k] != '0 &&
                            set_reads_next[k] <= WEIGHT_W'(TABLE_WEIGHT));
           assert (set_writes_next[k] == '0 || set_done_next[k]);
