@@ -275,16 +275,17 @@ module lsd_ldpc_seq_formal
     end
   end
 
-  // The full code table reaches only the first write phases within its bounded run
+  // The three-state-set stall never binds with the full code table, and its bounded run ends
+  // before the first early-termination result
   always_comb begin
     if (check) begin
+      pending_stall : cover (dut.read_want && dut.slot_pending_hit[dut.read_slot]);
+      phases_back_to_back : cover (write_valid && write.position == '0 && write_ended);
       both_slots_written : cover (write_valid && write.position == '0 && slot_written[!write.slot]);
 `ifndef LSD_FORMAL_FULL_TABLE
-      pending_stall : cover (dut.read_want && dut.slot_pending_hit[dut.read_slot]);
       sets_stall :
       cover (dut.read_want && dut.read_first && dut.sets_full &&
              !dut.slot_pending_hit[dut.read_slot]);
-      phases_back_to_back : cover (write_valid && write.position == '0 && write_ended);
       early_stop_wait : cover (dut.result_wake);
       early_stop_done : cover (done_valid && done_status.criterion);
 `endif
