@@ -48,7 +48,9 @@ was fixed in the plan, and each names the test or run that covers it.
        the scoreboard include the wait.
      - ``ldpc_core_layers`` (weight-8 layers followed by weight-7 layers, and a rate-5/6 slot
        beside a rate-1/2 slot, bit-exact and cycle-exact against the models), the core checker's
-       write phase assertions, and the sequencer's bounded proof in ``make ldpc-formal``
+       write phase assertions, the sequencer's k-induction proof on a small code table with layers
+       of weight 2 to 4 (``make ldpc-formal``), and its bounded run to depth 22 on the twelve
+       codes (``make ldpc-formal-full``)
    * - LR4
      - low
      - The latency bound was to hold in every test, including those with random tready, where a
