@@ -4,7 +4,10 @@
 // what it has issued, with the code table looked up for every circulant a set has read.
 module lsd_ldpc_seq_formal
   import lsd_ldpc_pkg::*;
-(
+#(
+    // Largest layer weight of the code table that is compiled in
+    parameter int unsigned TABLE_WEIGHT = MAX_WEIGHT
+) (
     input logic              clk,
     input logic              flush,
     input logic              start_valid,
@@ -20,6 +23,7 @@ module lsd_ldpc_seq_formal
   localparam int unsigned QUEUE_W = 2;
   localparam int unsigned HOLDER_W = 3;
   localparam int unsigned WEIGHT_W = POSITION_W + 1;
+  localparam int unsigned AGE_W = $clog2(READ_TO_WRITE + 1);
 
   typedef struct packed {
     logic [EDGE_W-1:0]     edge_index;
@@ -102,6 +106,7 @@ module lsd_ldpc_seq_formal
   logic [STATE_SETS-1:0][WEIGHT_W-1:0] set_reads;
   logic [STATE_SETS-1:0][WEIGHT_W-1:0] set_writes;
   logic [STATE_SETS-1:0] set_done;
+  logic [STATE_SETS-1:0][AGE_W-1:0] set_age;
   logic [QUEUE_DEPTH-1:0][SET_W-1:0] queue;
   logic [QUEUE_W-1:0] queue_head;
   logic [QUEUE_W-1:0] queue_tail;
@@ -118,6 +123,7 @@ module lsd_ldpc_seq_formal
   logic [STATE_SETS-1:0][WEIGHT_W-1:0] set_reads_next;
   logic [STATE_SETS-1:0][WEIGHT_W-1:0] set_writes_next;
   logic [STATE_SETS-1:0] set_done_next;
+  logic [STATE_SETS-1:0][AGE_W-1:0] set_age_next;
   logic [QUEUE_DEPTH-1:0][SET_W-1:0] queue_next;
   logic [QUEUE_W-1:0] queue_head_next;
   logic [QUEUE_W-1:0] queue_tail_next;
@@ -140,6 +146,11 @@ module lsd_ldpc_seq_formal
     set_reads_next = set_reads;
     set_writes_next = set_writes;
     set_done_next = set_done;
+    for (int unsigned k = 0; k < STATE_SETS; k++) begin
+      set_age_next[k] = set_age[k];
+      if (set_done[k] && set_age[k] != AGE_W'(READ_TO_WRITE))
+        set_age_next[k] = set_age[k] + AGE_W'(1);
+    end
     queue_next = queue;
     queue_head_next = queue_head;
     queue_tail_next = queue_tail;
@@ -166,6 +177,7 @@ module lsd_ldpc_seq_formal
     if (read_valid) begin
       open_next[read.slot][read.column] = 1'b1;
       set_done_next[read.set] = read.last;
+      set_age_next[read.set] = AGE_W'(read.last);
       if (read.first) begin
         held_next[read.set] = 1'b1;
         set_slot_next[read.set] = read.slot;
@@ -192,6 +204,7 @@ module lsd_ldpc_seq_formal
       set_reads <= '0;
       set_writes <= '0;
       set_done <= '0;
+      set_age <= '0;
       queue <= '0;
       queue_head <= '0;
       queue_tail <= '0;
@@ -208,6 +221,7 @@ module lsd_ldpc_seq_formal
       set_reads <= set_reads_next;
       set_writes <= set_writes_next;
       set_done <= set_done_next;
+      set_age <= set_age_next;
       queue <= queue_next;
       queue_head <= queue_head_next;
       queue_tail <= queue_tail_next;
@@ -235,7 +249,8 @@ module lsd_ldpc_seq_formal
       end
       if (write_valid && !write_ongoing) begin
         write_phase_order :
-        assert (write.position == '0 && queue_count != '0 && write.set == queue[queue_head]);
+        assert (write.position == '0 && queue_count != '0 && write.set == queue[queue_head] &&
+                set_done[write.set] && set_age[write.set] == AGE_W'(READ_TO_WRITE));
       end
       if (read_push) begin
         set_free :
@@ -246,13 +261,48 @@ module lsd_ldpc_seq_formal
     end
   end
 
+  // Situations the proof must reach
+  logic write_ended;
+  logic [SLOTS-1:0] slot_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ended  <= 1'b0;
+      slot_written <= '0;
+    end else begin
+      write_ended <= write_valid && write.last;
+      if (write_valid) slot_written[write.slot] <= 1'b1;
+    end
+  end
+
+  // The three-state-set stall never binds with the full code table, and its bounded run ends
+  // before the first early-termination result
+  always_comb begin
+    if (check) begin
+      pending_stall : cover (dut.read_want && dut.slot_pending_hit[dut.read_slot]);
+      phases_back_to_back : cover (write_valid && write.position == '0 && write_ended);
+      both_slots_written : cover (write_valid && write.position == '0 && slot_written[!write.slot]);
+`ifndef LSD_FORMAL_FULL_TABLE
+      sets_stall :
+      cover (dut.read_want && dut.read_first && dut.sets_full &&
+             !dut.slot_pending_hit[dut.read_slot]);
+      early_stop_wait : cover (dut.result_wake);
+      early_stop_done : cover (done_valid && done_status.criterion);
+`endif
+    end
+  end
+
+  // Bounded runs leave the lemmas out, because they need no induction and the lemmas would take
+  // most of their solver time
+`ifndef LSD_FORMAL_BOUNDED
+
   // Code table of every circulant that a set has read, and of the sequencer's own lookahead
-  circulant_t [STATE_SETS-1:0][MAX_WEIGHT-1:0] table_set;
+  circulant_t [STATE_SETS-1:0][TABLE_WEIGHT-1:0] table_set;
   circulant_t [SLOTS-1:0] table_slot;
   circulant_t table_write;
 
   for (genvar k = 0; k < STATE_SETS; k++) begin : g_set_table
-    for (genvar p = 0; p < MAX_WEIGHT; p++) begin : g_position
+    for (genvar p = 0; p < TABLE_WEIGHT; p++) begin : g_position
       lsd_ldpc_code_rom u_rom (
           .code_index(set_code_next[k]),
           .edge_index(set_first_next[k] + EDGE_W'(p)),
@@ -361,7 +411,7 @@ module lsd_ldpc_seq_formal
 
     open_expected = '0;
     for (int unsigned k = 0; k < STATE_SETS; k++) begin
-      for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
+      for (int unsigned p = 0; p < TABLE_WEIGHT; p++) begin
         if (held_next[k] && WEIGHT_W'(p) >= set_writes_next[k] && WEIGHT_W'(p) < set_reads_next[k]) begin
           open_expected[set_slot_next[k]][table_set[k][p].column] = 1'b1;
         end
@@ -449,8 +499,10 @@ module lsd_ldpc_seq_formal
           assert (dut.set_record_q[k].first == table_set[k][0]);
           assert (table_set[k][0].position == '0);
           assert (dut.set_record_q[k].read_done == set_done_next[k]);
+          assert (dut.set_record_q[k].age == set_age_next[k]);
+          assert (set_done_next[k] || set_age_next[k] == '0);
           assert (set_writes_next[k] <= set_reads_next[k] && set_reads_next[k] != '0 &&
-                           set_reads_next[k] <= WEIGHT_W'(MAX_WEIGHT));
+                           set_reads_next[k] <= WEIGHT_W'(TABLE_WEIGHT));
           assert (set_writes_next[k] == '0 || set_done_next[k]);
           assert (set_writes_next[k] == '0 || SET_W'(k) == write_set);
           assert (dut.slot_active_q[set_slot_next[k]]);
@@ -461,7 +513,7 @@ module lsd_ldpc_seq_formal
               (dut.set_record_q[k].final_iteration || dut.set_record_q[k].early_check)) begin
             assert (dut.slot_waiting_q[set_slot_next[k]] || !dut.slot_reads_left_q[set_slot_next[k]]);
             assert (!dut.set_record_q[k].final_iteration || !dut.slot_reads_left_q[set_slot_next[k]]);
-            for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
+            for (int unsigned p = 0; p < TABLE_WEIGHT; p++) begin
               if (WEIGHT_W'(p + 1) == set_reads_next[k]) assert (table_set[k][p].code_last);
             end
             for (int unsigned m = 0; m < STATE_SETS; m++) begin
@@ -470,7 +522,7 @@ module lsd_ldpc_seq_formal
               end
             end
           end
-          for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
+          for (int unsigned p = 0; p < TABLE_WEIGHT; p++) begin
             if (WEIGHT_W'(p) < set_reads_next[k]) begin
               assert (entry_real(table_set[k][p]));
               assert (table_set[k][p].position == POSITION_W'(p));
@@ -483,9 +535,9 @@ module lsd_ldpc_seq_formal
 
       // Columns left to write are distinct within a slot
       for (int unsigned k = 0; k < STATE_SETS; k++) begin
-        for (int unsigned p = 0; p < MAX_WEIGHT; p++) begin
+        for (int unsigned p = 0; p < TABLE_WEIGHT; p++) begin
           for (int unsigned m = 0; m < STATE_SETS; m++) begin
-            for (int unsigned q = 0; q < MAX_WEIGHT; q++) begin
+            for (int unsigned q = 0; q < TABLE_WEIGHT; q++) begin
               if ((m > k || m == k && q > p) && held_next[k] && held_next[m] &&
                   set_slot_next[k] == set_slot_next[m] &&
                   WEIGHT_W'(p) >= set_writes_next[k] && WEIGHT_W'(p) < set_reads_next[k] &&
@@ -574,5 +626,7 @@ module lsd_ldpc_seq_formal
       end
     end
   end
+
+`endif
 
 endmodule
