@@ -173,8 +173,94 @@ module lsd_ldpc_dispatch_checker
     assert property (state_past_q[slot] != SLOT_FREE |-> meta[slot] == meta_past_q[slot]);
   end
 
-  // Only the marker flag of the item data matters here
-  logic unused_meta;
-  assign unused_meta = ^{input_dispatch_meta, dispatch_output_meta};
+  // Items in claim order, each numbered at its claim. A flush keeps only the item being sent,
+  // and numbering goes on behind it.
+  localparam int unsigned NUMBER_W = 8;
+
+  logic claim_now;
+  logic survivor;
+  logic [NUM_SLOTS-1:0] held_q;
+  logic [NUM_SLOTS-1:0] done_q;
+  logic [NUM_SLOTS-1:0][NUMBER_W-1:0] number_q;
+  item_meta_t [NUM_SLOTS-1:0] claimed_meta_q;
+  logic [NUMBER_W-1:0] issue_q;
+  logic [NUMBER_W-1:0] oldest_q;
+  logic [NUM_SLOTS-1:0] fill_select;
+  logic [NUM_SLOTS-1:0] oldest_select;
+  logic [NUM_SLOTS-1:0] done_now;
+  logic oldest_found;
+  logic oldest_done;
+  logic [SLOT_W-1:0] oldest_slot;
+  item_meta_t oldest_meta;
+
+  assign claim_now = input_dispatch_claim && !regs_flush;
+  assign survivor  = output_dispatch_sending && !output_dispatch_release;
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_record
+    assign fill_select[slot] = dispatch_input_slot == SLOT_W'(slot);
+    assign oldest_select[slot] = held_q[slot] && (number_q[slot] == oldest_q);
+    assign done_now[slot] = core_dispatch_done_valid[slot%NUM_CORES] &&
+        (core_dispatch_done_slot[slot%NUM_CORES] == 1'(slot / NUM_CORES));
+  end
+
+  always_comb begin
+    oldest_slot = '0;
+    oldest_meta = '0;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (oldest_select[slot]) begin
+        oldest_slot = SLOT_W'(slot);
+        oldest_meta = claimed_meta_q[slot];
+      end
+    end
+  end
+
+  assign oldest_found = oldest_select != '0;
+  assign oldest_done  = (oldest_select & done_q) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      done_q <= '0;
+      number_q <= '0;
+      claimed_meta_q <= '0;
+      issue_q <= '0;
+      oldest_q <= '0;
+    end else if (regs_flush) begin
+      held_q <= survivor ? oldest_select : '0;
+      if (survivor && oldest_found) begin
+        issue_q <= oldest_q + 1'b1;
+      end else begin
+        oldest_q <= issue_q;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (claim_now && fill_select[slot]) begin
+          held_q[slot] <= 1'b1;
+          done_q[slot] <= input_dispatch_meta.marker;
+          number_q[slot] <= issue_q;
+          claimed_meta_q[slot] <= input_dispatch_meta;
+        end else if (output_dispatch_release && oldest_select[slot]) begin
+          held_q[slot] <= 1'b0;
+        end
+        if (done_now[slot]) done_q[slot] <= 1'b1;
+      end
+      if (claim_now) issue_q <= issue_q + 1'b1;
+      if (output_dispatch_release && oldest_found) oldest_q <= oldest_q + 1'b1;
+    end
+  end
+
+  // Order: the output unit releases the oldest item, so none is lost, repeated or passed
+  a_release_oldest :
+  assert property (output_dispatch_release |-> oldest_found &&
+                   (dispatch_output_slot == oldest_slot) && (dispatch_output_meta == oldest_meta));
+
+  // A slot is offered to the input unit only when it holds no item
+  a_free_empty :
+  assert property (dispatch_input_free |-> (fill_select != '0) && ((fill_select & held_q) == '0));
+
+  // The oldest item, once done, is offered to the output unit
+  a_offer_oldest :
+  assert property (oldest_done |-> dispatch_output_valid &&
+                   (dispatch_output_slot == oldest_slot) && (dispatch_output_meta == oldest_meta));
 
 endmodule
