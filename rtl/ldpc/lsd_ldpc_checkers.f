@@ -6,4 +6,5 @@ rtl/ldpc/lsd_ldpc_regs_checker.sv
 rtl/ldpc/lsd_ldpc_input_checker.sv
 rtl/ldpc/lsd_ldpc_dispatch_checker.sv
 rtl/ldpc/lsd_ldpc_output_checker.sv
+rtl/ldpc/lsd_ldpc_flow_checker.sv
 rtl/ldpc/lsd_ldpc_top_bind.sv

@@ -1,4 +1,4 @@
-// Checkers of the decoder's input, register, dispatch and output units
+// Checkers of the decoder's input, register, dispatch and output units, and of the item flow
 `ifndef SYNTHESIS
 bind lsd_ldpc_input lsd_ldpc_input_checker #(
     .NUM_CORES(NUM_CORES)
@@ -105,5 +105,33 @@ bind lsd_ldpc_output lsd_ldpc_output_checker u_output_checker (
     .output_regs_job_end       (output_regs_job_end),
     .output_regs_sending       (output_regs_sending),
     .regs_flush                (regs_flush)
+);
+
+bind lsd_ldpc_top lsd_ldpc_flow_checker #(
+    .NUM_CORES(NUM_CORES)
+) u_flow_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .regs_flush               (regs_flush),
+    .input_dispatch_claim     (input_dispatch_claim),
+    .input_dispatch_meta      (input_dispatch_meta),
+    .dispatch_input_slot      (dispatch_input_slot),
+    .input_core_load_valid    (input_core_load_valid),
+    .input_core_load_slot     (input_core_load_slot),
+    .input_core_start_valid   (input_core_start_valid),
+    .input_core_start_slot    (input_core_start_slot),
+    .core_dispatch_done_valid (core_dispatch_done_valid),
+    .core_dispatch_done_slot  (core_dispatch_done_slot),
+    .core_dispatch_done_status(core_dispatch_done_status),
+    .output_active            (u_output.active_q),
+    .output_accept            (u_output.accept),
+    .output_item_core         (u_output.item_core_q),
+    .output_item_local_slot   (u_output.item_local_slot_q),
+    .output_offer_core        (u_output.offer_core),
+    .output_offer_local_slot  (u_output.offer_local_slot),
+    .m_axis_bits_tvalid       (m_axis_bits_tvalid),
+    .m_axis_bits_tready       (m_axis_bits_tready),
+    .m_axis_bits_tlast        (m_axis_bits_tlast),
+    .m_axis_bits_tuser        (m_axis_bits_tuser)
 );
 `endif
