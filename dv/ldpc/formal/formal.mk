@@ -4,6 +4,7 @@ LDPC_FORMAL_BUILD := $(BUILD)/ldpc_formal
 
 # Proof file and task, one per run
 LDPC_FORMAL_RUNS := seq:prove
+LDPC_FORMAL_RUNS += flow:prove flow:cover
 
 .PHONY: ldpc-formal
 
