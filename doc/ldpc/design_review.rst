@@ -36,7 +36,8 @@ was fixed in the plan, and each names the test or run that covers it.
      - An item whose output has started finishes to its tlast with the flushed flag, then the
        rest is dropped.
      - ``ldpc_top_flush_mid_codeword`` (FLUSH with tready low in mid-codeword, the sink's packet
-       checks on) and ``ldpc_top_flush_full``; the flush cases of ``ldpc_units_output``
+       checks on) and ``ldpc_top_flush_full``; the flush cases of ``ldpc_units_output``; the item
+       flow proof in ``make ldpc-formal`` (order across a flush in mid-codeword, one core)
    * - LR3
      - medium
      - A column's write comes w - 1 + D cycles after its read, not D. At rate 1/2 a weight-8 layer
