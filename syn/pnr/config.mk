@@ -8,12 +8,19 @@ export SDC_FILE = $(PNR_CONFIG_DIR)/lsd_pnr.sdc
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+
+# The detector's channel store and the decoder's register files
+ifneq ($(filter lsd_ldpc_%,$(DESIGN_NAME)),)
+  LSD_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+else
+  LSD_MACROS = fakeram7_256x256
+endif
+export ADDITIONAL_LEFS = $(foreach macro,$(LSD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LSD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Channel store macros
+# Macro placement
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
