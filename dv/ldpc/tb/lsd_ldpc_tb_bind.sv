@@ -1,6 +1,13 @@
 // Port checker of the testbench, bound into the decoder top
+// A netlist has no parameter to take the core count from, so it comes with the build
+`ifdef LSD_NETLIST
+`define LSD_LDPC_CHECKER_CORES `LSD_NUM_CORES
+`else
+`define LSD_LDPC_CHECKER_CORES NUM_CORES
+`endif
+
 bind lsd_ldpc_top lsd_ldpc_port_checker #(
-    .NUM_CORES(NUM_CORES)
+    .NUM_CORES(`LSD_LDPC_CHECKER_CORES)
 ) u_tb_port_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -1,6 +1,10 @@
 // Top-level testbench of the LDPC decoder: replays a generated case and checks the bit stream
 module tb_lsd_ldpc #(
+`ifdef LSD_NETLIST
+    parameter int unsigned NUM_CORES = `LSD_NUM_CORES
+`else
     parameter int unsigned NUM_CORES = 2
+`endif
 );
 
   localparam int Slots = 2 * NUM_CORES;
@@ -116,9 +120,14 @@ module tb_lsd_ldpc #(
   // Items completed by the presented input beat, for the port checker
   logic [11:0] llr_side;
 
-  lsd_ldpc_top #(
+  // A netlist has its parameters built in
+  lsd_ldpc_top
+`ifndef LSD_NETLIST
+  #(
       .NUM_CORES(NUM_CORES)
-  ) dut (
+  )
+`endif
+  dut (
       .clk(clk),
       .rst_n(rst_n),
       .paddr(paddr),
