@@ -11,7 +11,7 @@ LDPC_SYNTH_LIBS := $(filter-out %/fakeram7_256x256.lib,$(SYNTH_LIBS)) \
 LDPC_SYNTH_LEFS := $(filter-out %/fakeram7_256x256.lef,$(SYNTH_LEFS)) \
   $(addprefix $(ASAP7_DIR)/lef/,$(addsuffix .lef,$(LDPC_MACROS)))
 
-.PHONY: ldpc-elab ldpc-synth ldpc-synth-core
+.PHONY: ldpc-elab ldpc-synth ldpc-synth-core ldpc-synth-top-1-units
 
 # No latch, loop, undriven or multiply driven net, in both shipped builds
 ldpc-elab:
@@ -19,20 +19,31 @@ ldpc-elab:
 	$(GATESYN) lint --top lsd_ldpc_top $(LDPC_ELAB_OPTIONS) -GNUM_CORES=1 -f $(LDPC_RTL_F)
 
 # The detector's script and settings, with the decoder's sources, constraints and macros
-ldpc-synth ldpc-synth-core: SYNTH_SDC := $(LDPC_SDC)
-ldpc-synth ldpc-synth-core: SYNTH_LIBS := $(LDPC_SYNTH_LIBS)
-ldpc-synth ldpc-synth-core: SYNTH_LEFS := $(LDPC_SYNTH_LEFS)
-ldpc-synth: RTL_F = $(LDPC_SYNTH_F)
+LDPC_SYNTH_RUNS := ldpc-synth ldpc-synth-core ldpc-synth-top-1-units
+$(LDPC_SYNTH_RUNS): SYNTH_SDC := $(LDPC_SDC)
+$(LDPC_SYNTH_RUNS): SYNTH_LIBS := $(LDPC_SYNTH_LIBS)
+$(LDPC_SYNTH_RUNS): SYNTH_LEFS := $(LDPC_SYNTH_LEFS)
+ldpc-synth ldpc-synth-top-1-units: RTL_F = $(LDPC_SYNTH_F)
 ldpc-synth-core: RTL_F = $(LDPC_CORE_F)
 
 # The script reads a flat list, so the core's list is expanded in place
 LDPC_SYNTH_F = $(SYNTH_DIR)/lsd_ldpc_top.f
 
-ldpc-synth:
+.PHONY: $(LDPC_SYNTH_F)
+$(LDPC_SYNTH_F):
 	@mkdir -p $(SYNTH_DIR)
 	awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' \
-	  $(LDPC_RTL_F) > $(LDPC_SYNTH_F)
+	  $(LDPC_RTL_F) > $@
+
+ldpc-synth: $(LDPC_SYNTH_F)
 	$(call synth_run,lsd_ldpc_top,lsd_ldpc_top,)
+
+# The one-core decoder with every unit below the top kept whole, for layout and a proof of
+# equivalence unit by unit
+LDPC_SYNTH_UNITS := lsd_ldpc_regs lsd_ldpc_input lsd_ldpc_dispatch lsd_ldpc_core lsd_ldpc_output
+
+ldpc-synth-top-1-units: $(LDPC_SYNTH_F)
+	$(call synth_run,lsd_ldpc_top_1_units,lsd_ldpc_top,NUM_CORES=1,$(LDPC_SYNTH_UNITS))
 
 ldpc-synth-core:
 	$(call synth_run,lsd_ldpc_core,lsd_ldpc_core,)
