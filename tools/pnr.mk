@@ -5,10 +5,13 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 
 .PHONY: pnr pnr-top pnr-top-1 pnr-top-1-units pnr-core pnr-qr pnr-backend pnr-dispatch pnr-units pnr-summary
+.PHONY: ldpc-pnr ldpc-pnr-core ldpc-pnr-top-1
 
-# The release set: the reduced top, synthesized with its units kept whole so that it can be
-# proved unit by unit, and the four units
-PNR_RUNS ?= lsd_top_1_units lsd_core lsd_qr lsd_backend lsd_dispatch
+# The release set: the detector's reduced top, synthesized with its units kept whole so that it
+# can be proved unit by unit, and its four units, then the decoder's core and its one-core top,
+# also with its units kept whole
+PNR_RUNS ?= lsd_top_1_units lsd_core lsd_qr lsd_backend lsd_dispatch lsd_ldpc_core \
+  lsd_ldpc_top_1_units
 
 # One layout: $(call pnr_run,name,top)
 define pnr_run
@@ -51,9 +54,17 @@ pnr-dispatch: $(call pnr_synth,synth-dispatch)
 
 pnr-units: pnr-core pnr-qr pnr-backend pnr-dispatch
 
+ldpc-pnr-core: $(call pnr_synth,ldpc-synth-core)
+	$(call pnr_run,lsd_ldpc_core,lsd_ldpc_core)
+
+ldpc-pnr-top-1: $(call pnr_synth,ldpc-synth-top-1-units)
+	$(call pnr_run,lsd_ldpc_top_1_units,lsd_ldpc_top)
+
+ldpc-pnr: ldpc-pnr-core ldpc-pnr-top-1
+
 # Every layout runs even if one fails, and the table closes the target
 pnr:
-	@status=0; $(MAKE) --no-print-directory -k pnr-top-1-units pnr-units || status=1; \
+	@status=0; $(MAKE) --no-print-directory -k pnr-top-1-units pnr-units ldpc-pnr || status=1; \
 	  $(MAKE) --no-print-directory pnr-summary || status=1; exit $$status
 
 pnr-summary:
