@@ -12,7 +12,8 @@ EQUIV_PHYSICAL := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
   DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
   DECAPx10_ASAP7_75t_R
 
-EQUIV_UNITS := lsd_top_1_units lsd_core lsd_qr lsd_backend lsd_dispatch
+EQUIV_UNITS := lsd_top_1_units lsd_core lsd_qr lsd_backend lsd_dispatch lsd_ldpc_core \
+  lsd_ldpc_top_1_units
 
 .PHONY: equiv equiv-lsd_top_1 $(addprefix equiv-,$(EQUIV_UNITS))
 

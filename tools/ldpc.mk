@@ -47,3 +47,66 @@ ldpc-synth-top-1-units: $(LDPC_SYNTH_F)
 
 ldpc-synth-core:
 	$(call synth_run,lsd_ldpc_core,lsd_ldpc_core,)
+
+# The decoder's layouts, proved against the decoder's RTL with its macro libraries
+LDPC_EQUIV_RUN := lsd_ldpc_top_1_units
+LDPC_EQUIV_NETLIST = $(EQUIV_LAYOUTS)/$(LDPC_EQUIV_RUN)/base/1_2_yosys.v
+LDPC_EQUIV_PARTS := $(addprefix equiv-part-,$(LDPC_SYNTH_UNITS) lsd_ldpc_top)
+LDPC_EQUIV_TARGETS := equiv-lsd_ldpc_core equiv-lsd_ldpc_top_1_units $(LDPC_EQUIV_PARTS)
+EQUIV_PARAMS.lsd_ldpc_regs := NUM_CORES=1
+EQUIV_PARAMS.lsd_ldpc_input := NUM_CORES=1
+EQUIV_PARAMS.lsd_ldpc_dispatch := NUM_CORES=1
+# The top gives the output unit the five rows of the hard-decision read (BITS_READ_ROWS)
+EQUIV_PARAMS.lsd_ldpc_output := NUM_CORES=1 READ_ROWS=5
+EQUIV_PARAMS.lsd_ldpc_top := NUM_CORES=1
+
+.PHONY: $(LDPC_EQUIV_TARGETS) ldpc-equiv
+
+$(LDPC_EQUIV_TARGETS): SYNTH_LIBS := $(LDPC_SYNTH_LIBS)
+$(LDPC_EQUIV_TARGETS): RTL_F = $(LDPC_SYNTH_F)
+$(LDPC_EQUIV_PARTS): $(LDPC_SYNTH_F)
+
+equiv-lsd_ldpc_core: RTL_F = $(LDPC_CORE_F)
+equiv-lsd_ldpc_core:
+	$(call equiv_unit,lsd_ldpc_core,lsd_ldpc_core,,ldpc-synth-core)
+
+$(addprefix equiv-part-,$(LDPC_SYNTH_UNITS)): equiv-part-%:
+	$(call equiv_rtl_job,$(EQUIV_DIR)/$(LDPC_EQUIV_RUN)/$*,$*,$(EQUIV_PARAMS.$*),$(LDPC_EQUIV_NETLIST),$(EQUIV_WALL),$(LDPC_EQUIV_RUN))
+
+LDPC_EQUIV_TOP_DIR := $(EQUIV_DIR)/$(LDPC_EQUIV_RUN)/lsd_ldpc_top
+
+equiv-part-lsd_ldpc_top:
+	@mkdir -p $(LDPC_EQUIV_TOP_DIR)
+	$(PYTHON) tools/netlist_drop.py $(LDPC_EQUIV_NETLIST) $(LDPC_EQUIV_TOP_DIR)/own_logic.v \
+	  --drop $(LDPC_SYNTH_UNITS)
+	$(call equiv_rtl_job,$(LDPC_EQUIV_TOP_DIR),lsd_ldpc_top,$(EQUIV_PARAMS.lsd_ldpc_top),$(LDPC_EQUIV_TOP_DIR)/own_logic.v,$(EQUIV_WALL),$(LDPC_EQUIV_RUN),$(addprefix --blackbox ,$(LDPC_SYNTH_UNITS)))
+
+# As the detector's reduced top: the routed netlist against the synthesized one with registers
+# paired, every unit against its RTL and the top's own logic with the units as black boxes. The
+# parts need only the synthesized netlist, so they can also run one by one while the layout is
+# still being routed, and equiv-result-lsd_ldpc_top_1_units then collects every job's result.
+.PHONY: equiv-layout-lsd_ldpc_top_1_units equiv-result-lsd_ldpc_top_1_units
+
+equiv-layout-lsd_ldpc_top_1_units:
+	@test -f $(EQUIV_LAYOUTS)/$(LDPC_EQUIV_RUN)/base/6_final.v || \
+	  { echo "equivalence: no routed netlist $(EQUIV_LAYOUTS)/$(LDPC_EQUIV_RUN)/base/6_final.v"; exit 1; }
+	rm -rf $(EQUIV_DIR)/$(LDPC_EQUIV_RUN)/layout
+	$(call equiv_layout_job,$(EQUIV_DIR)/$(LDPC_EQUIV_RUN)/layout,lsd_ldpc_top,$(LDPC_EQUIV_NETLIST),$(EQUIV_LAYOUTS)/$(LDPC_EQUIV_RUN)/base/6_final.v)
+
+equiv-result-lsd_ldpc_top_1_units:
+	$(call equiv_result_of,$(LDPC_EQUIV_RUN),layout $(LDPC_SYNTH_UNITS) lsd_ldpc_top)
+
+equiv-lsd_ldpc_top_1_units:
+	$(call equiv_inputs,$(LDPC_EQUIV_RUN),lsd_ldpc_top,ldpc-synth-top-1-units)
+	-@$(MAKE) --no-print-directory -k equiv-layout-lsd_ldpc_top_1_units $(LDPC_EQUIV_PARTS)
+	@$(MAKE) --no-print-directory equiv-result-lsd_ldpc_top_1_units
+
+ldpc-equiv:
+	@rm -f $(EQUIV_DIR)/lsd_ldpc_core/result $(EQUIV_DIR)/$(LDPC_EQUIV_RUN)/result
+	@$(MAKE) --no-print-directory -k equiv-lsd_ldpc_core equiv-lsd_ldpc_top_1_units; \
+	  status=0; for unit in lsd_ldpc_core $(LDPC_EQUIV_RUN); do \
+	    result=$$(cat $(EQUIV_DIR)/$$unit/result 2>/dev/null || echo "FAIL no result"); \
+	    time=$$(cat $(EQUIV_DIR)/$$unit/runtime.txt 2>/dev/null || echo "not run"); \
+	    echo "$$unit: $$result ($$time)"; \
+	    test "$$result" = PASS || status=1; \
+	  done; exit $$status
