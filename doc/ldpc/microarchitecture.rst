@@ -270,9 +270,13 @@ Arrays over 4,096 bits sit behind ``lsd_ldpc_ram``, a one-read one-write wrapper
 ``fakeregfile`` macros, whose read data come in the cycle after the read. Smaller arrays are
 flip-flops. The macro choice and count of each memory are given in the table below.
 
-The wrapper tiles the macro that gives the smallest total area for the array's depth and width,
-using the areas of the platform's Liberty files (82.4, 229.3 and 275.2 square micrometres for
-``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``). The macro's output is
+The wrapper tiles the macro that takes the least area for the array's depth and width, counting
+the 2 um halo that layout keeps around every macro. With the sizes of the platform's LEF files
+(6.08 x 16.8 um for ``fakeregfile_32x46`` and 8.36 x 28 um for ``fakeregfile_64x64``) that is
+209.7 and 395.5 square micrometres a macro, so a tile of a few large macros wins over one of many
+small ones of about the same cell area. The platform's ``fakeregfile_128x64`` is not used. Its M4
+supply rails end 24 nm from its pins, and the router left hundreds of spacing violations at the
+pins of most of the 13 that a core once held. The macro's output is
 only defined in the cycle after the read, so a user that needs the word later sets the wrapper's
 ``READ_HOLD`` parameter, and the wrapper then keeps a copy of the last read word in flops and
 returns it until the next read. Each memory sets it as follows.
@@ -305,12 +309,12 @@ APP, per slot       24 x 810 bits           fakeregfile_32x46   2 x 18  One memo
 Check-node records  32 x 1,782 bits by      fakeregfile_32x46   39      81 rows of scale(min1),
                     slot and layer, 24                                  scale(min2), index and sign
                     used                                                product, 22 bits each.
-Signs               184 x 81 bits, slot 1   fakeregfile_32x46   12      6 rows of 2 macros, smaller
-                    from address 96                                     than the deeper macros at
-                                                                        this depth.
-Q FIFO              128 x 810 bits          fakeregfile_128x64  13      Three layers of 22 in flight
+Signs               184 x 81 bits, slot 1   fakeregfile_64x64   6       3 rows of 2 macros, less
+                    from address 96                                     area with the halo than 12
+                                                                        of the small macro.
+Q FIFO              128 x 810 bits          fakeregfile_64x64   2 x 13  Three layers of 22 in flight
                                                                         need 66 entries, and 128 is
-                                                                        the depth of one macro.
+                                                                        two rows of the macro.
 Hard decisions      2 x 24 x 81 bits        flops                       Under 4,096 bits, and the
                     (3,888)                                             output unit reads them
                                                                         without an APP port.
@@ -319,9 +323,9 @@ State sets          3 x 81 x 23 bits        flops                       Every la
                                                                         they are registers.
 ==================  ======================  ==================  ======  ============================
 
-A core therefore has 87 ``fakeregfile_32x46`` and 13 ``fakeregfile_128x64`` macros, about 10,750
-square micrometres of macro area.
+A core therefore has 75 ``fakeregfile_32x46`` and 32 ``fakeregfile_64x64`` macros, about 13,500
+square micrometres of macro area by the Liberty files.
 
 The input buffer has one ``lsd_ldpc_ram`` of 24 x 648 bits for each half, so the copy out of one
 half never waits for the fill of the other. Each is a row of 15 ``fakeregfile_32x46``, 30 in all.
-With two cores the decoder holds 230 macros.
+With two cores the decoder holds 244 macros.

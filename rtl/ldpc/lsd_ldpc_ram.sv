@@ -3,7 +3,7 @@
 // Read data come in the cycle after a read. With READ_HOLD set they hold until the next read,
 // otherwise they are defined only in that one cycle. Arrays of up to 4,096 bits are flops, whose
 // read register holds in either setting. A larger array is a tile of the one register-file macro
-// of the platform that gives the smallest total area, chosen at elaboration. A read of the word
+// of the platform that gives the smallest footprint, chosen at elaboration. A read of the word
 // that is written in the same cycle returns undefined data, and the checker flags it.
 module lsd_ldpc_ram #(
     parameter  int unsigned DEPTH     = 32,
@@ -22,10 +22,11 @@ module lsd_ldpc_ram #(
 
   localparam int unsigned FLOP_LIMIT = 4096;
 
-  // Macro areas in thousandths of a square micrometre, from the platform's Liberty files
-  localparam int unsigned AREA_32X46 = 82413;
-  localparam int unsigned AREA_64X64 = 229324;
-  localparam int unsigned AREA_128X64 = 275188;
+  // Macro footprints with the 2 um halo that layout keeps around every macro, in thousandths of
+  // a square micrometre, from the platform's LEF files. The halo makes a tile of few large macros
+  // win over one of many small ones of about the same area.
+  localparam int unsigned FOOTPRINT_32X46 = (6080 + 4000) * (16800 + 4000) / 1000;
+  localparam int unsigned FOOTPRINT_64X64 = (8360 + 4000) * (28000 + 4000) / 1000;
 
   function automatic int unsigned tile_area(int unsigned macro_depth, int unsigned macro_width,
                                             int unsigned macro_area);
@@ -33,16 +34,14 @@ module lsd_ldpc_ram #(
         macro_area;
   endfunction
 
-  localparam int unsigned TILE_32X46 = tile_area(32, 46, AREA_32X46);
-  localparam int unsigned TILE_64X64 = tile_area(64, 64, AREA_64X64);
-  localparam int unsigned TILE_128X64 = tile_area(128, 64, AREA_128X64);
+  localparam int unsigned TILE_32X46 = tile_area(32, 46, FOOTPRINT_32X46);
+  localparam int unsigned TILE_64X64 = tile_area(64, 64, FOOTPRINT_64X64);
 
+  // The platform's 128 x 64 register file is not used. Its M4 supply rails end 24 nm from its
+  // pins, and the router left hundreds of spacing violations at the pins of most of them.
   localparam int unsigned MACRO_32X46 = 0;
   localparam int unsigned MACRO_64X64 = 1;
-  localparam int unsigned MACRO_128X64 = 2;
-  localparam int unsigned MACRO =
-      (TILE_32X46 <= TILE_64X64 && TILE_32X46 <= TILE_128X64) ? MACRO_32X46 :
-      (TILE_64X64 <= TILE_128X64) ? MACRO_64X64 : MACRO_128X64;
+  localparam int unsigned MACRO = (TILE_32X46 <= TILE_64X64) ? MACRO_32X46 : MACRO_64X64;
 
   if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
 
@@ -65,8 +64,7 @@ module lsd_ldpc_ram #(
 
   end else begin : g_macros
 
-    localparam int unsigned MACRO_DEPTH = (MACRO == MACRO_32X46) ? 32 :
-        (MACRO == MACRO_64X64) ? 64 : 128;
+    localparam int unsigned MACRO_DEPTH = (MACRO == MACRO_32X46) ? 32 : 64;
     localparam int unsigned MACRO_WIDTH = (MACRO == MACRO_32X46) ? 46 : 64;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -123,20 +121,8 @@ module lsd_ldpc_ram #(
               .wdata_in (write_data_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in ({MACRO_WIDTH{1'b1}})
           );
-        end else if (MACRO == MACRO_64X64) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_macro (
-              .rclk     (clk),
-              .ren_in   (row_read),
-              .raddr_in (read_word),
-              .rdata_out(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wclk     (clk),
-              .wen_in   (row_write),
-              .waddr_in (write_word),
-              .wdata_in (write_data_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}})
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .ren_in   (row_read),
               .raddr_in (read_word),
