@@ -36,7 +36,8 @@ was fixed in the plan, and each names the test or run that covers it.
      - An item whose output has started finishes to its tlast with the flushed flag, then the
        rest is dropped.
      - ``ldpc_top_flush_mid_codeword`` (FLUSH with tready low in mid-codeword, the sink's packet
-       checks on) and ``ldpc_top_flush_full``; the flush cases of ``ldpc_units_output``
+       checks on) and ``ldpc_top_flush_full``; the flush cases of ``ldpc_units_output``; the item
+       flow proof in ``make ldpc-formal`` (order across a flush in mid-codeword, one core)
    * - LR3
      - medium
      - A column's write comes w - 1 + D cycles after its read, not D. At rate 1/2 a weight-8 layer
@@ -48,7 +49,9 @@ was fixed in the plan, and each names the test or run that covers it.
        the scoreboard include the wait.
      - ``ldpc_core_layers`` (weight-8 layers followed by weight-7 layers, and a rate-5/6 slot
        beside a rate-1/2 slot, bit-exact and cycle-exact against the models), the core checker's
-       write phase assertions, and the sequencer's bounded proof in ``make ldpc-formal``
+       write phase assertions, the sequencer's k-induction proof on a small code table with layers
+       of weight 2 to 4 (``make ldpc-formal``), and its bounded run to depth 22 on the twelve
+       codes (``make ldpc-formal-full``)
    * - LR4
      - low
      - The latency bound was to hold in every test, including those with random tready, where a
