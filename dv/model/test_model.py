@@ -647,7 +647,8 @@ def decode_cfg(word):
 
 def replay(folder):
     """Runs the model from the written beats only, as a testbench reads them."""
-    table = {}
+    # Entries that no write reaches keep the reset value of the interface document
+    table = {index: decode_cfg(0x7F00_4011) for index in range(16)}
     for line in (folder / "apb.txt").read_text().splitlines():
         _, address, data = line.split()
         table[(int(address, 16) - 0x100) // 16] = decode_cfg(int(data, 16))
