@@ -52,7 +52,7 @@ RESET_OFFERS = {"cycle1": {"beat": 1, "access": 2},
                 "in_reset": {"beat": IN_RESET, "access": IN_RESET}}
 
 # An access whose setup phase fell in reset completes with pslverr and changes nothing
-# (interface document, Registers)
+# (interface document, Reset)
 ERROR_AFTER_RESET_SETUP = True
 
 
