@@ -59,6 +59,7 @@ module lsd_rotate
   lsd_iq_t [MAX_NR-1:0] in_y_masked;
   qh_row_t mul_qh;
   lsd_iq_t [MAX_NR-1:0] mul_y;
+  logic [MAX_NR-1:0] mul_lane_on;
   logic mul_valid;
   logic [STREAM_W-1:0] mul_stream;
   logic mul_last;
@@ -136,19 +137,26 @@ module lsd_rotate
   end
 
   // Multiplier operands
+  // Stream 0 multiplies the samples unmasked and zeroes the products from Nr up at the product
+  // register, which keeps the Nr compare off the multiplier inputs. The held samples are masked
+  // when they load.
   always_comb begin
     if (rot_in_valid) begin
       mul_valid  = 1'b1;
       mul_stream = '0;
       mul_last   = (rot_in_nt == 3'd1);
       mul_qh     = in_qh_row0;
-      mul_y      = in_y_masked;
+      mul_y      = rot_in_y;
+      for (int i = 0; i < MAX_NR; i++) begin
+        mul_lane_on[i] = 3'(i) < rot_in_nr;
+      end
     end else begin
-      mul_valid  = busy_q;
-      mul_stream = stream_q;
-      mul_last   = ({1'b0, stream_q} == hold_nt_q - 3'd1);
-      mul_qh     = hold_qh_q[0];
-      mul_y      = hold_y_q;
+      mul_valid   = busy_q;
+      mul_stream  = stream_q;
+      mul_last    = ({1'b0, stream_q} == hold_nt_q - 3'd1);
+      mul_qh      = hold_qh_q[0];
+      mul_y       = hold_y_q;
+      mul_lane_on = '1;
     end
   end
 
@@ -168,10 +176,14 @@ module lsd_rotate
       prod_stream_q <= mul_stream;
       prod_last_q   <= mul_last;
       for (int i = 0; i < MAX_NR; i++) begin
-        prod_q[i].rr <= mul_qh[i].re * mul_y[i].re;
-        prod_q[i].ii <= mul_qh[i].im * mul_y[i].im;
-        prod_q[i].ri <= mul_qh[i].re * mul_y[i].im;
-        prod_q[i].ir <= mul_qh[i].im * mul_y[i].re;
+        if (mul_lane_on[i]) begin
+          prod_q[i].rr <= mul_qh[i].re * mul_y[i].re;
+          prod_q[i].ii <= mul_qh[i].im * mul_y[i].im;
+          prod_q[i].ri <= mul_qh[i].re * mul_y[i].im;
+          prod_q[i].ir <= mul_qh[i].im * mul_y[i].re;
+        end else begin
+          prod_q[i] <= '0;
+        end
       end
     end
   end
