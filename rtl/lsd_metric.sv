@@ -165,6 +165,8 @@ module lsd_metric
 
   // Add: PED with a saturation guard, and b saturated to 17 bits
   localparam logic [PED_W:0] PED_LIMIT = {1'b0, {PED_W{1'b1}}};
+  localparam int unsigned PED_SPLIT = 19;
+  localparam int unsigned PED_HIGH_W = PED_W - PED_SPLIT;
   localparam sum_t B_HIGH = sum_t'(2 ** (B_W - 1) - 1);
   localparam sum_t B_LOW = -sum_t'(2 ** (B_W - 1));
 
@@ -172,9 +174,21 @@ module lsd_metric
 
   always_comb begin
     for (int unsigned i = 0; i < MAX_CHILDREN; i++) begin
+      logic [PED_SPLIT:0] ped_low;
+      logic [PED_HIGH_W:0] ped_high_carry0;
+      logic [PED_HIGH_W:0] ped_high_carry1;
       logic [PED_W:0] ped_sum;
       sum_t b_full;
-      ped_sum = {1'b0, sqr_parent_ped} + (PED_W + 1)'(sqr_square[i]);
+
+      // We form the PED sum as a carry select at bit PED_SPLIT. Written as one add, synthesis
+      // built a ripple adder here that missed the clock in the full design.
+      ped_low = {1'b0, sqr_parent_ped[PED_SPLIT-1:0]} + {1'b0, sqr_square[i][PED_SPLIT-1:0]};
+      ped_high_carry0 = {1'b0, sqr_parent_ped[PED_W-1:PED_SPLIT]} +
+          (PED_HIGH_W + 1)'(sqr_square[i][SQ_W-1:PED_SPLIT]);
+      ped_high_carry1 = {1'b0, sqr_parent_ped[PED_W-1:PED_SPLIT]} +
+          (PED_HIGH_W + 1)'(sqr_square[i][SQ_W-1:PED_SPLIT]) + 1'b1;
+      ped_sum = {ped_low[PED_SPLIT] ? ped_high_carry1 : ped_high_carry0, ped_low[PED_SPLIT-1:0]};
+
       group[i].ped = (ped_sum > PED_LIMIT) ? PED_LIMIT[PED_W-1:0] : ped_sum[PED_W-1:0];
       group[i].label = sqr_label[i];
       b_full = sqr_parent_part - sum_t'($signed(sqr_child_product[i]));
