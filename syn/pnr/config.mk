@@ -42,6 +42,12 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 # macro path of lsd_top_1 3 ps past what global routing had left it.
 export HOLD_SLACK_MARGIN = 10
 
+# The detailed routes of the one-core decoder left a register to register-file path 1 ps short
+# of hold at BC, where hold repair had aimed 10 ps past zero, so the decoder aims 20 ps past it.
+ifneq ($(filter lsd_ldpc_%,$(DESIGN_NAME)),)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # Reset timing and per-corner reports
 export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_timed.tcl
