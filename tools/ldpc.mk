@@ -53,7 +53,8 @@ ldpc-synth-core:
 LDPC_EQUIV_RUN := lsd_ldpc_top_1_units
 LDPC_EQUIV_NETLIST = $(EQUIV_LAYOUTS)/$(LDPC_EQUIV_RUN)/base/1_2_yosys.v
 LDPC_EQUIV_PARTS := $(addprefix equiv-part-,$(LDPC_SYNTH_UNITS) lsd_ldpc_top)
-LDPC_EQUIV_TARGETS := equiv-lsd_ldpc_core equiv-lsd_ldpc_top_1_units $(LDPC_EQUIV_PARTS)
+LDPC_EQUIV_TARGETS := equiv-lsd_ldpc_core equiv-lsd_ldpc_top_1_units equiv-layout-lsd_ldpc_top_1_units \
+  $(LDPC_EQUIV_PARTS)
 EQUIV_PARAMS.lsd_ldpc_regs := NUM_CORES=1
 EQUIV_PARAMS.lsd_ldpc_input := NUM_CORES=1
 EQUIV_PARAMS.lsd_ldpc_dispatch := NUM_CORES=1
@@ -61,7 +62,7 @@ EQUIV_PARAMS.lsd_ldpc_dispatch := NUM_CORES=1
 EQUIV_PARAMS.lsd_ldpc_output := NUM_CORES=1 READ_ROWS=5
 EQUIV_PARAMS.lsd_ldpc_top := NUM_CORES=1
 
-.PHONY: $(LDPC_EQUIV_TARGETS) ldpc-equiv
+.PHONY: $(LDPC_EQUIV_TARGETS) equiv-result-lsd_ldpc_top_1_units ldpc-equiv
 
 $(LDPC_EQUIV_TARGETS): SYNTH_LIBS := $(LDPC_SYNTH_LIBS)
 $(LDPC_EQUIV_TARGETS): RTL_F = $(LDPC_SYNTH_F)
@@ -86,8 +87,6 @@ equiv-part-lsd_ldpc_top:
 # paired, every unit against its RTL and the top's own logic with the units as black boxes. The
 # parts need only the synthesized netlist, so they can also run one by one while the layout is
 # still being routed, and equiv-result-lsd_ldpc_top_1_units then collects every job's result.
-.PHONY: equiv-layout-lsd_ldpc_top_1_units equiv-result-lsd_ldpc_top_1_units
-
 equiv-layout-lsd_ldpc_top_1_units:
 	@test -f $(EQUIV_LAYOUTS)/$(LDPC_EQUIV_RUN)/base/6_final.v || \
 	  { echo "equivalence: no routed netlist $(EQUIV_LAYOUTS)/$(LDPC_EQUIV_RUN)/base/6_final.v"; exit 1; }
