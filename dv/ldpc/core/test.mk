@@ -63,5 +63,14 @@ test-ldpc_timing_table:
 test-ldpc_timing_model:
 	@dv/scripts/run_test.sh ldpc_timing_model $(PYTHON) dv/ldpc/core/check_timing.py
 
+# The three-state-set stall never delays a read with these codes, so no simulation reaches it
+TESTS += ldpc_timing_state_sets
+LDPC_TESTS += ldpc_timing_state_sets
+
+.PHONY: test-ldpc_timing_state_sets
+
+test-ldpc_timing_state_sets:
+	@dv/scripts/run_test.sh ldpc_timing_state_sets $(PYTHON) dv/ldpc/core/check_state_sets.py
+
 ldpc-timing-table:
 	$(PYTHON) dv/ldpc/scripts/timing_table.py
