@@ -7,3 +7,4 @@ rtl/ldpc/lsd_ldpc_input_checker.sv
 rtl/ldpc/lsd_ldpc_dispatch_checker.sv
 rtl/ldpc/lsd_ldpc_output_checker.sv
 rtl/ldpc/lsd_ldpc_top_bind.sv
+rtl/ldpc/lsd_ldpc_cover.sv

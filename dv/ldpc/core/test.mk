@@ -4,7 +4,7 @@ LDPC_CORE_VFLAGS := --binary --timing --timescale 1ns/100ps --assert -Wall --x-a
   --x-initial unique --build-jobs 2 $(LDPC_LINT_VLT) dv/ldpc/core/lint.vlt
 LDPC_CORE_RUN := +verilator+rand+reset+2
 LDPC_CORE_CHECKERS := rtl/ldpc/lsd_ldpc_core_checker.sv rtl/ldpc/lsd_ldpc_datapath_checker.sv \
-  rtl/ldpc/lsd_ldpc_core_bind.sv
+  rtl/ldpc/lsd_ldpc_core_bind.sv rtl/ldpc/lsd_ldpc_cover.sv
 LDPC_CORE_SRC := $(wildcard $(shell cat $(LDPC_CORE_F) $(LDPC_RAM_MODELS_F) 2>/dev/null)) \
   $(LDPC_CORE_CHECKERS) dv/ldpc/core/tb_lsd_ldpc_core.sv
 LDPC_CORE_GEN := $(PYTHON) dv/ldpc/core/gen_core_case.py

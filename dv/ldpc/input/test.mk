@@ -12,7 +12,8 @@ LDPC_INPUT_SRC := rtl/ldpc/lsd_ldpc_pkg.sv rtl/ldpc/lsd_ldpc_ram.sv rtl/ldpc/lsd
   rtl/ldpc/lsd_ldpc_input_buffer.sv rtl/ldpc/lsd_ldpc_input.sv rtl/ldpc/lsd_ldpc_regs.sv \
   rtl/ldpc/lsd_ldpc_dispatch.sv rtl/ldpc/lsd_ldpc_output.sv rtl/ldpc/lsd_ldpc_regs_checker.sv \
   rtl/ldpc/lsd_ldpc_dispatch_checker.sv rtl/ldpc/lsd_ldpc_output_checker.sv \
-  rtl/ldpc/lsd_ldpc_input_checker.sv rtl/ldpc/lsd_ldpc_top_bind.sv dv/ldpc/input/tb_input.sv
+  rtl/ldpc/lsd_ldpc_input_checker.sv rtl/ldpc/lsd_ldpc_top_bind.sv rtl/ldpc/lsd_ldpc_cover.sv \
+  dv/ldpc/input/tb_input.sv
 LDPC_INPUT_GEN := $(PYTHON) dv/ldpc/input/gen_input_cases.py
 
 LDPC_INPUT_TESTS := ldpc_input_random ldpc_input_errors ldpc_input_flush ldpc_input_one_core \

@@ -9,6 +9,8 @@ LDPC_UNITS_RTL := rtl/ldpc/lsd_ldpc_pkg.sv rtl/ldpc/lsd_ldpc_regs.sv rtl/ldpc/ls
   rtl/ldpc/lsd_ldpc_dispatch_checker.sv rtl/ldpc/lsd_ldpc_output_checker.sv \
   dv/ldpc/units/lsd_ldpc_units_bind.sv
 LDPC_UNITS_WAIVERS := $(LDPC_LINT_VLT) dv/ldpc/units/lint_waivers.vlt
+# The benches also bind the cover points, which the lint of the units leaves out
+LDPC_UNITS_BENCH_RTL := $(LDPC_UNITS_RTL) rtl/ldpc/lsd_ldpc_cover.sv
 LDPC_UNITS_SUBMAKE := $(MAKE) --no-print-directory
 # Two output tests share a testbench build, so they take it under a lock
 LDPC_UNITS_OUTPUT_MAKE := mkdir -p $(LDPC_UNITS_BUILD) && flock $(LDPC_UNITS_BUILD)/output.lock \
@@ -27,18 +29,19 @@ LDPC_TESTS += $(LDPC_UNITS_TESTS)
 .PHONY: $(addprefix test-,$(LDPC_UNITS_TESTS))
 
 # Register testbench for one core count
-$(LDPC_UNITS_BUILD)/regs_%/tb: $(LDPC_UNITS_RTL) dv/ldpc/units/tb_regs.sv $(LDPC_UNITS_WAIVERS)
+$(LDPC_UNITS_BUILD)/regs_%/tb: $(LDPC_UNITS_BENCH_RTL) dv/ldpc/units/tb_regs.sv \
+    $(LDPC_UNITS_WAIVERS)
 	@mkdir -p $(LDPC_UNITS_BUILD)
 	$(VERILATOR) $(LDPC_UNITS_VFLAGS) -Mdir $(LDPC_UNITS_BUILD)/regs_$* -o tb \
-	  $(LDPC_UNITS_WAIVERS) $(LDPC_UNITS_RTL) dv/ldpc/units/tb_regs.sv \
+	  $(LDPC_UNITS_WAIVERS) $(LDPC_UNITS_BENCH_RTL) dv/ldpc/units/tb_regs.sv \
 	  --top-module tb_regs -GNUM_CORES=$*
 
 # Dispatch testbench for one core count
-$(LDPC_UNITS_BUILD)/dispatch_%/tb: $(LDPC_UNITS_RTL) dv/ldpc/units/tb_dispatch.sv \
+$(LDPC_UNITS_BUILD)/dispatch_%/tb: $(LDPC_UNITS_BENCH_RTL) dv/ldpc/units/tb_dispatch.sv \
     $(LDPC_UNITS_WAIVERS)
 	@mkdir -p $(LDPC_UNITS_BUILD)
 	$(VERILATOR) $(LDPC_UNITS_VFLAGS) -Mdir $(LDPC_UNITS_BUILD)/dispatch_$* -o tb \
-	  $(LDPC_UNITS_WAIVERS) $(LDPC_UNITS_RTL) dv/ldpc/units/tb_dispatch.sv \
+	  $(LDPC_UNITS_WAIVERS) $(LDPC_UNITS_BENCH_RTL) dv/ldpc/units/tb_dispatch.sv \
 	  --top-module tb_dispatch -GNUM_CORES=$*
 
 # Each unit with its checker
@@ -77,10 +80,11 @@ test-ldpc_units_dispatch:
 	  done'
 
 # Output testbench for one core count and read width
-$(LDPC_UNITS_BUILD)/output_%/tb: $(LDPC_UNITS_RTL) dv/ldpc/units/tb_output.sv $(LDPC_UNITS_WAIVERS)
+$(LDPC_UNITS_BUILD)/output_%/tb: $(LDPC_UNITS_BENCH_RTL) dv/ldpc/units/tb_output.sv \
+    $(LDPC_UNITS_WAIVERS)
 	@mkdir -p $(LDPC_UNITS_BUILD)
 	$(VERILATOR) $(LDPC_UNITS_VFLAGS) -Mdir $(LDPC_UNITS_BUILD)/output_$* -o tb \
-	  $(LDPC_UNITS_WAIVERS) $(LDPC_UNITS_RTL) dv/ldpc/units/tb_output.sv --top-module tb_output \
+	  $(LDPC_UNITS_WAIVERS) $(LDPC_UNITS_BENCH_RTL) dv/ldpc/units/tb_output.sv --top-module tb_output \
 	  -GNUM_CORES=$(word 1,$(subst x, ,$*)) -GREAD_ROWS=$(word 2,$(subst x, ,$*))
 
 # Bits, sideband, order, flush and reset under random tready
