@@ -5,13 +5,24 @@ COV_DIR := $(BUILD)/coverage
 COV_TREE := $(COV_DIR)/tree
 COV_DATA := $(COV_DIR)/data
 # Tests that build no simulation model add nothing to the figures, and the mutant runs measure
-# deliberately broken tests. The decoder's tests run outside the copy, and its coverage is not
-# measured yet.
-COV_SKIP := jobs_lint jobs_header qr_lint qr_mul_limit qr_bound backend_lint model_selfcheck model_qr_bound \
-  mutants_% ldpc_%
-COV_TESTS = $(filter-out $(COV_SKIP),$(TESTS))
+# deliberately broken tests. ldpc_mutants_output_one_row runs in the decoder's mutant stage.
+COV_SKIP := jobs_lint jobs_header qr_lint qr_mul_limit qr_bound backend_lint model_selfcheck \
+  model_qr_bound mutants_% ldpc_mutants_% ldpc_units_lint ldpc_units_header ldpc_model_selfcheck \
+  ldpc_tables ldpc_timing_table ldpc_timing_model ldpc_timing_state_sets
 
-.PHONY: coverage coverage-tree coverage-run coverage-tests coverage-report ci-tests
+# Both blocks by default. make ldpc-coverage runs and reports the decoder alone.
+COV_SET ?= all
+ifeq ($(COV_SET),ldpc)
+COV_TESTS = $(filter-out $(COV_SKIP),$(LDPC_TESTS))
+COV_MODELS = $(filter ldpc-%,$(TEST_MODELS))
+COV_BLOCKS := ldpc
+else
+COV_TESTS = $(filter-out $(COV_SKIP),$(TESTS))
+COV_MODELS = $(TEST_MODELS)
+COV_BLOCKS := detector ldpc
+endif
+
+.PHONY: coverage coverage-tree coverage-run coverage-tests coverage-report ci-tests ldpc-coverage
 
 # The tests run in a copy of the sources, so their builds, results and logs stay under the
 # coverage folder and an edit during the run cannot mix two versions of a file. Copies keep their
@@ -31,7 +42,7 @@ coverage-run: coverage-tree
 	COVERAGE_VERILATOR='$(VERILATOR)' COVERAGE_DATA=$(abspath $(COV_DATA)) \
 	  $(MAKE) --no-print-directory -C $(COV_TREE) -k \
 	  VERILATOR=$(abspath $(COV_TREE))/dv/coverage/verilator_cov.sh \
-	  $(filter-out ldpc-%,$(TEST_MODELS)) $(addprefix test-,$(COV_TESTS)); \
+	  $(COV_MODELS) $(addprefix test-,$(COV_TESTS)); \
 	echo "coverage: tests took $$(( $$(date +%s) - start )) s"
 
 coverage-tests: coverage-run
@@ -45,7 +56,7 @@ coverage-report:
 	  { echo "FAIL: the coverage data could not be merged"; exit 1; }
 	@$(PYTHON) dv/coverage/report.py $(COV_DIR)/merged.dat \
 	  --exclusions $(COV_TREE)/dv/coverage/exclusions.txt --tree $(COV_TREE) \
-	  --report $(COV_DIR)/report.txt
+	  --report $(COV_DIR)/report.txt $(COV_BLOCKS)
 
 # The figures are printed even when a test fails
 coverage:
@@ -53,6 +64,9 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report; report=$$?; \
 	[ $$tests = 0 ] || echo "FAIL: a test failed, see $(COV_TREE)/build/logs"; \
 	[ $$tests = 0 ] && [ $$report = 0 ]
+
+ldpc-coverage:
+	@$(MAKE) --no-print-directory coverage COV_SET=ldpc
 
 # Every test but the mutant runs, once: the simulation tests as in the coverage run and the others
 # in this tree, all in one parallel make. Results and logs of both go to build/results and

@@ -32,11 +32,21 @@ case $exe in
   *) exe=$mdir/$exe ;;
 esac
 
-# The C++ is built without optimization, because these models run for seconds and the
-# optimized build of the top level alone takes minutes on two cores. Assertions stay on, so the
-# same runs give the test results.
-$real --coverage-line --coverage-user --assert \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" "$@"
+# The C++ is built without optimization, because most models run for seconds and the optimized
+# build of the detector's top level alone takes minutes on two cores. The decoder's two-core top
+# level is the exception: its throughput and pace tests simulate over 140,000 cycles each, and
+# with the model's hot code at -O1 they take a quarter of the CPU time that they take at -O0.
+fast=-O0
+if [ "$top" = tb_lsd_ldpc ] && [[ " $* " == *" -GNUM_CORES=2 "* ]]; then
+  fast=-O1
+fi
+
+# Assertions stay on, so the same runs give the test results. The branch counters split the
+# decoder shifter's generated stages into separate blocks, which Verilator then reports as a
+# circular array (UNOPTFLAT). That warning is about simulation speed only, and the normal builds
+# still lint with it.
+$real --coverage-line --coverage-user --assert -Wno-UNOPTFLAT \
+  -MAKEFLAGS "OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=-O0" "$@"
 
 # Each run of the model writes its own data file. The executable becomes a script that names
 # the file, so the test recipes run unchanged. When make found nothing to relink, the script
