@@ -119,3 +119,10 @@ $(eval $(call ldpc_top_test,ldpc_top_one_core_random_tready,ldpc_top_job_changes
 $(eval $(call ldpc_top_test,ldpc_top_one_core_errors,ldpc_top_errors,1,+tready=high,LDPC_TOP_CORES=1))
 $(eval $(call ldpc_top_test,ldpc_top_one_core_flush_full,ldpc_top_flush_full,1,+tready=high,LDPC_TOP_CORES=1))
 $(eval $(call ldpc_top_test,ldpc_top_one_core_reset,ldpc_top_reset,1,+tready=high,LDPC_TOP_CORES=1))
+
+# Repetition through more rows than the row pair holds, words of three rows whose last row is read
+# again while it is still being written, and repeated LLRs at full scale
+$(eval $(call ldpc_top_test,ldpc_top_repeat_rows,ldpc_top_repeat_rows,1,+tready=high))
+
+# Markers fill the item queue while every slot decodes, so the beat being decided waits for room
+$(eval $(call ldpc_top_test,ldpc_top_queue_full,ldpc_top_queue_full,1,+tready=high))
