@@ -14,10 +14,10 @@ module lsd_ldpc_top_cover
     input logic                  m_axis_bits_tlast,
     input logic [OUT_USER_W-1:0] m_axis_bits_tuser,
     input logic                  regs_flush,
-    input logic input_open,
-    input logic input_holding,
-    input logic apb_error,
-    input logic irq
+    input logic                  input_open,
+    input logic                  input_holding,
+    input logic                  apb_error,
+    input logic                  irq
 );
 
   // Only the flushed flag is covered
@@ -168,26 +168,26 @@ endmodule
 module lsd_ldpc_seq_cover
   import lsd_ldpc_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              flush,
-    input logic              start,
-    input code_t             start_code,
-    input logic [ITER_W-1:0] start_limit,
-    input logic              partner_active,
-    input code_t             partner_code,
-    input logic [1:0]        active,
-    input logic [1:0]        waiting,
-    input logic              done,
-    input logic              final_iteration,
-    input logic              early_check,
-    input logic              criterion,
-    input logic [ITER_W-1:0] iterations,
-    input logic              pending_stall,
-    input logic              sets_stall,
-    input logic              writing,
-    input logic              write_release,
-    input logic              write_start
+    input logic               clk,
+    input logic               rst_n,
+    input logic               flush,
+    input logic               start,
+    input code_t              start_code,
+    input logic  [ITER_W-1:0] start_limit,
+    input logic               partner_active,
+    input code_t              partner_code,
+    input logic  [       1:0] active,
+    input logic  [       1:0] waiting,
+    input logic               done,
+    input logic               final_iteration,
+    input logic               early_check,
+    input logic               criterion,
+    input logic  [ITER_W-1:0] iterations,
+    input logic               pending_stall,
+    input logic               sets_stall,
+    input logic               writing,
+    input logic               write_release,
+    input logic               write_start
 );
 
   logic release_q;
