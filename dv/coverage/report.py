@@ -9,7 +9,8 @@ import sys
 
 TARGET = 90.0
 COVER_LABEL = re.compile(r"^\s*(\w+_c)\s*:\s*$", re.M)
-EXCLUSION = re.compile(r'(rtl/\S+\.sv)\s+"([^"]+)"(?:\s+"([^"]+)")?\s+(line|branch|any|cover)\s+(\S.*)')
+EXCLUSION = re.compile(
+    r'(rtl/\S+\.sv)\s+"([^"]+)"(?:\s+"([^"]+)")?\s+(line|branch|any|cover)\s+(\S.*)')
 
 
 @dataclasses.dataclass

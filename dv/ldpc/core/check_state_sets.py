@@ -3,8 +3,8 @@
 first read with the twelve 802.11 codes. Fails when it does, or when the search cannot vouch for
 the start window it used."""
 import argparse
-import sys
 import pathlib
+import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
