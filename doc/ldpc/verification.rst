@@ -132,4 +132,6 @@ state of a core from these starts and fails if a first read ever waits for a set
 States that differ only in iteration counts are searched once. The same search with two state
 sets finds the stall, which shows that it can see one. Line and branch counters
 give the stall no point of its own, because it is a term of the read decision, so no coverage
-exclusion is needed for it.
+exclusion is needed for it. The logic itself is reached by the sequencer's proof on a small code
+table (``make ldpc-formal``), whose layers are short enough for a first read to wait for a set
+(``dv/ldpc/formal/README.rst``).
