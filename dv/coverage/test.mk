@@ -8,7 +8,8 @@ COV_DATA := $(COV_DIR)/data
 # deliberately broken tests. ldpc_mutants_output_one_row runs in the decoder's mutant stage.
 COV_SKIP := jobs_lint jobs_header qr_lint qr_mul_limit qr_bound backend_lint model_selfcheck \
   model_qr_bound mutants_% ldpc_mutants_% ldpc_units_lint ldpc_units_header ldpc_model_selfcheck \
-  ldpc_tables ldpc_timing_table ldpc_timing_model ldpc_timing_state_sets ldpc_cores_limit
+  ldpc_tables ldpc_timing_table ldpc_timing_model ldpc_timing_state_sets ldpc_cores_limit \
+  ldpc_%_second_sim
 
 # Both blocks by default. make ldpc-coverage runs and reports the decoder alone.
 COV_SET ?= all
