@@ -130,3 +130,10 @@ $(eval $(call ldpc_top_test,ldpc_top_one_core_reset,ldpc_top_reset,1,+tready=hig
 $(eval $(call ldpc_top_test,ldpc_top_three_cores_random_tready,ldpc_top_job_changes,11,+tready=random +gaps=30,LDPC_TOP_CORES=3))
 $(eval $(call ldpc_top_test,ldpc_top_four_cores_random_tready,ldpc_top_job_changes,12,+tready=random +gaps=30,LDPC_TOP_CORES=4))
 $(eval $(call ldpc_top_test,ldpc_top_four_cores_flush_full,ldpc_top_flush_full,1,+tready=high,LDPC_TOP_CORES=4))
+
+# Repetition through more rows than the row pair holds, words of three rows whose last row is read
+# again while it is still being written, and repeated LLRs at full scale
+$(eval $(call ldpc_top_test,ldpc_top_repeat_rows,ldpc_top_repeat_rows,1,+tready=high))
+
+# Markers fill the item queue while every slot decodes, so the beat being decided waits for room
+$(eval $(call ldpc_top_test,ldpc_top_queue_full,ldpc_top_queue_full,1,+tready=high))
