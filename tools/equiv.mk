@@ -150,6 +150,16 @@ equiv-part-lsd_top:
 	  --drop $(SYNTH_UNITS)
 	$(call equiv_rtl_job,$(EQUIV_TOP_PART_DIR),lsd_top,$(EQUIV_PARAMS.lsd_top),$(EQUIV_TOP_PART_DIR)/own_logic.v,$(EQUIV_WALL),$(EQUIV_SPLIT_RUN),$(addprefix --blackbox ,$(SYNTH_UNITS)))
 
+# The jobs of the reduced top can also be run one by one, the unit parts before the layout is done,
+# and the result then read from their folders
+.PHONY: equiv-part-layout equiv-result-lsd_top_1_units
+
+equiv-part-layout:
+	$(call equiv_layout_job,$(EQUIV_DIR)/lsd_top_1_units/layout,lsd_top,$(EQUIV_SPLIT_NETLIST),$(EQUIV_LAYOUTS)/lsd_top_1_units/base/6_final.v)
+
+equiv-result-lsd_top_1_units:
+	$(call equiv_result_of,lsd_top_1_units,$(EQUIV_SPLIT_JOBS))
+
 equiv-lsd_top_1_units:
 	$(call equiv_inputs,lsd_top_1_units,lsd_top,synth-top-1-units)
 	$(call equiv_layout_job,$(EQUIV_DIR)/lsd_top_1_units/layout,lsd_top,$(EQUIV_SPLIT_NETLIST),$(EQUIV_LAYOUTS)/lsd_top_1_units/base/6_final.v)
