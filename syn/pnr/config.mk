@@ -48,7 +48,9 @@ ifneq ($(filter lsd_ldpc_%,$(DESIGN_NAME)),)
   export HOLD_SLACK_MARGIN = 20
 endif
 
-# Reset timing and per-corner reports
+# Reset timing and per-corner reports. The platform's config sets PLATFORM_TCL after this file,
+# so ours overrides it and sources the platform's file itself.
+override export PLATFORM_TCL = $(PNR_CONFIG_DIR)/platform.tcl
 export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/corner_report.tcl

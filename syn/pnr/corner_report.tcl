@@ -24,6 +24,23 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Reset to outputs through the clear pins, which the SoC's synchronous assertion makes real paths
+set reset_ports [get_ports rst_n]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set paths [find_timing_paths -from $reset_ports -to [all_outputs] -path_delay $delay \
+      -corner $corner -group_path_count 10000 -endpoint_path_count 1 -sort_by_slack]
+    if { [llength $paths] == 0 } {
+      error "no timed path from rst_n to an output at corner $corner"
+    }
+    puts $report [format "reset %s %s worst %.1f outputs %d" $corner $check \
+      [get_property [lindex $paths 0] slack] [llength $paths]]
+  }
+}
+report_checks -from $reset_ports -to [all_outputs] -path_delay max -corner [lindex $::env(CORNERS) 0] \
+  -group_path_count 5 -sort_by_slack -format full_clock_expanded -fields {slew cap fanout} \
+  > $::env(REPORTS_DIR)/6_reset_outputs.rpt
+
 # Nets that connect two or more pins, and how many of them have wires
 set block [ord::get_db_block]
 set connected 0

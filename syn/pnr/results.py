@@ -9,6 +9,7 @@ from pathlib import Path
 SLACK = re.compile(
     r"^slack (\w+) (setup|hold) worst (-?[\d.]+) tns (-?[\d.]+) failing (\d+)$"
 )
+RESET = re.compile(r"^reset (\w+) (setup|hold) worst (-?[\d.]+) outputs (\d+)$")
 NETS = re.compile(r"^nets (\d+) routed (\d+)$")
 CELLS = re.compile(r"^cells (\d+) area ([\d.]+)$")
 WALL = re.compile(r"^wall ([\d.]+) s, peak (\d+) KiB$")
@@ -27,7 +28,7 @@ def read(path):
 
 
 def corner_figures(path):
-    figures = {"slack": {}}
+    figures = {"slack": {}, "reset": {}}
     for line in read(path).splitlines():
         if not line.strip():
             continue
@@ -37,6 +38,11 @@ def corner_figures(path):
                 float(match.group(3)),
                 float(match.group(4)),
                 int(match.group(5)),
+            )
+        elif match := RESET.match(line):
+            figures["reset"][match.group(1), match.group(2)] = (
+                float(match.group(3)),
+                int(match.group(4)),
             )
         elif match := NETS.match(line):
             figures["nets"] = int(match.group(1))
@@ -50,6 +56,8 @@ def corner_figures(path):
         for check in ("setup", "hold"):
             if (corner, check) not in figures["slack"]:
                 raise ReportError(f"{path} has no {check} slack at {corner}")
+            if (corner, check) not in figures["reset"]:
+                raise ReportError(f"{path} has no reset path to an output at {corner}")
     for key in ("nets", "cells"):
         if key not in figures:
             raise ReportError(f"{path} has no {key} line")
@@ -90,7 +98,7 @@ def table(rows):
     head = ["run", "cells", "area um2", "nets routed", "DRC"]
     for corner in CORNERS:
         head += [f"{corner} setup (ps)", f"{corner} hold (ps)"]
-    head += ["wall (min)", "result"]
+    head += ["outputs behind rst_n", "wall (min)", "result"]
     body = []
     for row in rows:
         cells = [
@@ -104,6 +112,7 @@ def table(rows):
             for check in ("setup", "hold"):
                 worst, tns, _ = row["slack"][corner, check]
                 cells.append(f"{worst:+.0f} / {tns:.0f}")
+        cells.append(str(row["reset"][CORNERS[0], "setup"][1]))
         cells += [f"{row['wall'] / 60:.0f}", "pass" if passes(row) else "fail"]
         body.append(cells)
     widths = [max(len(line[i]) for line in [head] + body) for i in range(len(head))]
