@@ -5,9 +5,9 @@ This document specifies everything that can be seen at the ports and registers o
 testbench written from it, with the arithmetic of the design document, can check the block
 completely.
 
-The block runs on one clock, ``clk`` (400 MHz), and has one reset, ``rst_n``. The reset is
-asserted asynchronously and must be released synchronously to ``clk`` by the SoC's reset logic.
-There is only one clock domain, so ``rst_n`` resets the whole block.
+The block runs on one clock, ``clk`` (400 MHz), and has one reset, ``rst_n``. The SoC's reset
+logic must assert and release ``rst_n`` synchronously to ``clk``, as the output of a register
+clocked by ``clk``. There is only one clock domain, so ``rst_n`` resets the whole block.
 
 Ports
 -----
@@ -306,6 +306,13 @@ Reset and flush
 While ``rst_n`` is low, every ``tready``, ``m_axis_llr_tvalid``, ``pready`` and ``irq`` are low. All
 control state resets: the configuration table to its reset values, counters to zero, banks to FREE
 with job 0.
+
+The registers take the reset at their asynchronous clear pins, so these outputs fall within the
+first cycle in which ``rst_n`` is low, and the clock edge that closes that cycle completes no
+handshake at any port. The paths from ``rst_n`` through the clear pins to the outputs are timed
+like any other output path, so a neighbour that keeps running sees the fall as an ordinary output
+change. This is why ``rst_n`` must not fall at any other point of the cycle. The outputs would
+then fall at an untimed point, and a neighbour's registers could see one handshake two ways.
 
 The cycles after the release are numbered from 0, and cycle 0 is the first cycle whose closing edge
 of ``clk`` samples ``rst_n`` high. This is the same cycle 0 from which slot cycles and advance

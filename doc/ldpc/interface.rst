@@ -10,13 +10,13 @@ schedule, with the latency bound, in the microarchitecture document.
 Ports
 -----
 
-The block has one clock and one active-low asynchronous reset. Widths are in bits.
+The block has one clock and one active-low reset. Widths are in bits.
 
 ======================  ===  =====  ============================================================
 port                    dir  width  use
 ======================  ===  =====  ============================================================
 clk                     in   1      clock, 400 MHz
-rst_n                   in   1      asynchronous reset, active low, released synchronously
+rst_n                   in   1      reset, active low, asserted and released synchronously
 paddr                   in   12     APB4 address, byte address of a 32-bit register
 psel                    in   1      APB4 select
 penable                 in   1      APB4 enable
@@ -46,12 +46,20 @@ two codeword slots. Any other value stops elaboration with an error.
 Reset
 -----
 
-rst_n is asserted asynchronously and released synchronously to clk. We number the cycles after
-the release from 0, where cycle 0 is the first cycle whose closing rising edge of clk samples rst_n
-high. Every unit that drives a ready keeps a one-bit out-of-reset register, cleared by the reset
-and set by every clock edge, and its ready is that register ANDed with the unit's own condition.
-No output port depends on rst_n through logic, and every ready is low in reset and in cycle 0.
-From cycle 1 on, the readies follow the rules of the sections below.
+The SoC's reset logic must assert and release rst_n synchronously to clk, as the output of a
+register clocked by clk. The registers take the reset at their asynchronous clear pins, so every
+ready, m_axis_bits_tvalid, pready and irq fall within the first cycle in which rst_n is low, and
+the clock edge that closes that cycle completes no handshake at any port. The paths from rst_n
+through the clear pins to the outputs are timed like any other output path, so a neighbour that
+keeps running sees the fall as an ordinary output change. A fall of rst_n at any other point of
+the cycle is not allowed, because the outputs would then fall at an untimed point, and a
+neighbour's registers could see one handshake two ways.
+
+We number the cycles after the release from 0, where cycle 0 is the first cycle whose closing
+rising edge of clk samples rst_n high. Every unit that drives a ready keeps a one-bit out-of-reset
+register, cleared by the reset and set by every clock edge, and its ready is that register ANDed
+with the unit's own condition. No output port depends on rst_n through logic, and every ready is
+low in reset and in cycle 0. From cycle 1 on, the readies follow the rules of the sections below.
 
 ===============  ==============  ================================================================
 port             first transfer  a transfer offered earlier
