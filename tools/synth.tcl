@@ -86,7 +86,8 @@ report_checks -path_count $opt(paths) -from [all_registers -clock_pins] -to [all
     > $opt(out)/timing_internal.txt
 report_checks -path_count 1000 -format end > $opt(out)/endpoints.txt
 report_check_types > $opt(out)/limits.txt
-report_checks -from [get_ports $opt(reset)] -to [all_outputs] > $opt(out)/reset_outputs.txt
+report_checks -path_count 100000 -from [get_ports $opt(reset)] -to [all_outputs] \
+    > $opt(out)/reset_outputs.txt
 report_self_check > $opt(out)/self_check.txt
 
 write_netlist $opt(out)/$opt(top).v

@@ -16,6 +16,7 @@ PATH_HEAD = re.compile(
 )
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack ([-\d.]+)$")
 STARTPOINT = re.compile(r"^Startpoint (\S+),")
+ASYNC_ARC = re.compile(r"/(RESETN|SETN) -> QN? \(DFF")
 WALL = re.compile(r"^wall ([\d.]+) s, peak (\d+) KiB$")
 
 
@@ -102,14 +103,29 @@ def checked_paths(path):
 
 
 def reset_outputs(path):
-    """Output ports that the reset reaches through logic, from the report of rst_n to every output."""
+    """Paths from rst_n to the outputs, one per output: those through a register's clear or set
+    pin, with their slacks, and the outputs that rst_n reaches through logic alone."""
     text = read(path).strip()
     if text.endswith("no path is found") and "Endpoint" not in text:
-        return []
-    ends = [m.group(1) for m in map(ENDPOINT.match, text.splitlines()) if m]
-    if not ends:
+        raise ReportError(f"{path}: no timed path from rst_n through a clear pin to an output")
+    cleared = {}
+    logic = []
+    end = None
+    for line in text.splitlines() + ["Endpoint"]:
+        if line.startswith("Endpoint"):
+            if end is not None:
+                if through_clear:
+                    cleared[end] = slack
+                else:
+                    logic.append(end)
+            match = ENDPOINT.match(line)
+            end, slack = (match.group(1), float(match.group(2))) if match else (None, None)
+            through_clear = False
+        elif ASYNC_ARC.search(line):
+            through_clear = True
+    if not cleared and not logic:
         raise ReportError(f"{path} is neither a path nor 'no path is found'")
-    return ends
+    return cleared, logic
 
 
 def macros(path):
@@ -187,12 +203,18 @@ def main():
         print(f"{run['run']}: worst register-to-register endpoints under ideal clocks")
         for p in run["internal"][: args.paths]:
             print(f"  {p['slack']:8.1f}  depth {p['depth']:3d}  {p['start']} -> {p['end']}")
-        if run["reset_outputs"]:
+        cleared, logic = run["reset_outputs"]
+        if logic:
             print(f"{run['run']}: FAIL: outputs reached from rst_n through logic: "
-                  + " ".join(run["reset_outputs"]))
+                  + " ".join(logic))
+            failed = True
+        if not cleared:
+            print(f"{run['run']}: FAIL: no timed path from rst_n through a clear pin to an output")
             failed = True
         else:
-            print(f"{run['run']}: no path from rst_n to an output")
+            worst = min(cleared, key=cleared.get)
+            print(f"{run['run']}: {len(cleared)} outputs timed from rst_n through clear pins, "
+                  f"worst {cleared[worst]:.1f} at {worst}")
 
     return 1 if failed else 0
 
