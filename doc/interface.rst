@@ -7,7 +7,9 @@ completely.
 
 The block runs on one clock, ``clk`` (400 MHz), and has one reset, ``rst_n``. The SoC's reset
 logic must assert and release ``rst_n`` synchronously to ``clk``, as the output of a register
-clocked by ``clk``. There is only one clock domain, so ``rst_n`` resets the whole block.
+clocked by ``clk`` with only a route between. It must reach the port between 50 ps and 250 ps after
+the rising edge of ``clk`` (data ports have up to 1,000 ps), because the block's own reset tree
+takes the rest of the cycle. There is only one clock domain, so ``rst_n`` resets the whole block.
 
 Ports
 -----

@@ -47,7 +47,9 @@ Reset
 -----
 
 The SoC's reset logic must assert and release rst_n synchronously to clk, as the output of a
-register clocked by clk. The registers take the reset at their asynchronous clear pins, so every
+register clocked by clk with only a route between. It must reach the port between 50 ps and 250 ps
+after the rising edge of clk (data ports have up to 1,000 ps), because the block's own reset tree
+takes the rest of the cycle. The registers take the reset at their asynchronous clear pins, so every
 ready, m_axis_bits_tvalid, pready and irq fall within the first cycle in which rst_n is low, and
 the clock edge that closes that cycle completes no handshake at any port. The paths from rst_n
 through the clear pins to the outputs are timed like any other output path, so a neighbour that

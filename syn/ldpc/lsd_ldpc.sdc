@@ -3,6 +3,10 @@ set clock_period 2500
 set io_max_delay 1000
 set io_min_delay 50
 
+# rst_n comes from a register of the SoC's reset logic with only a route between, so it arrives
+# sooner after the clock edge than data, and our reset tree has the rest of the cycle
+set reset_max_delay 250
+
 # An SoC route at every port: a BUFx2 driver whose input edge takes 20 ps, and 15 fF of wire and
 # pin load on every output
 set port_driver BUFx2_ASAP7_75t_R
@@ -30,6 +34,6 @@ set_load $port_load [all_outputs]
 # into another register's data pin is false, because that register is either in reset itself or
 # holds data that nothing reads before it is written again.
 set sta_preset_clear_arcs_enabled 1
-set_input_delay -clock clk -max $io_max_delay [get_ports rst_n]
+set_input_delay -clock clk -max $reset_max_delay [get_ports rst_n]
 set_input_delay -clock clk -min $io_min_delay [get_ports rst_n]
 set_false_path -from [get_ports rst_n] -to [all_registers -data_pins]
