@@ -226,7 +226,9 @@ Registers
 All registers are 32 bits wide. An access to an unmapped address, a write to a read-only register
 and a write of an illegal configuration end with PSLVERR, change nothing and count in ERR_APB.
 Reads of unmapped addresses return zero. Writes apply ``pstrb`` per byte before the legality
-check. Every access completes in two cycles (setup and access phase) with no wait states.
+check. Every access completes in two cycles (setup and access phase) with no wait states. A read
+returns the value that the register holds in the cycle of its setup phase, and a write takes
+effect from the cycle after its access phase.
 
 =======  ==============  ======  =========================================================
 offset   name            access  contents
@@ -257,12 +259,31 @@ offset   name            access  contents
 
 Bank states read as 0 (FREE), 1 (LOADING), 2 (READY) and 3 (ACTIVE). PARAMS shows 16 table
 entries. CTRL and IRQ_ENABLE reset to zero. JOB_DONE is set when the LLR beat with ``tlast`` is
-taken, and ERROR when any error counter counts. RC registers are read normally and cleared by any
-write. Error counters saturate at 0xFFFF.
+taken, and ERROR by every error event, also one whose counter has saturated. RC registers are
+read normally and cleared by any write, whatever ``pstrb``. Error counters saturate at 0xFFFF.
 IRQ_STATUS bits are set by their events and cleared by writing one. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero, one cycle after the bit is set. BUSY is high while any job
-is loading or any vector is in flight. FLUSHED is high while FLUSH is set and both paths are empty.
-The job and beat counters wrap.
+is loading, and for every vector from its acceptance until its LLR beat is taken. FLUSHED is high
+while FLUSH is set and both paths are empty. The job and beat counters wrap.
+
+Each counter and IRQ_STATUS bit shows its event from the cycle below, and IRQ_STATUS.ERROR is set
+in the same cycle as the error counter. ``h`` is the handshake cycle of the beat named, ``g`` the
+cycle in which the QR unit takes the later matrix (Channel timing), ``a`` the advance cycle in
+which the vector was accepted and ``A`` the access phase of the refused APB access.
+
+==========================================  =====================================================
+register                                    holds the event from
+==========================================  =====================================================
+VEC_COUNT, VEC_JOBS, IRQ_STATUS.JOB_DONE    ``h + 2``, ``h`` the LLR beat (with ``tlast`` for the
+                                            last two)
+CHAN_JOBS                                   the cycle after the bank turns READY
+ERR_SHORT, ERR_INDEX                        ``h + 2``, ``h`` the channel beat that cuts the matrix
+                                            or changes the subcarrier
+ERR_DUP                                     ``g + 106``, two cycles after the store write
+ERR_UNLOADED                                two cycles after advance cycle ``a + 3``, the cycle in
+                                            which a job's last vector frees its bank
+ERR_APB                                     ``A + 1``
+==========================================  =====================================================
 
 Configuration entry
 ~~~~~~~~~~~~~~~~~~~
@@ -352,11 +373,22 @@ stays set:
 * both input ``tready`` are high and every beat is discarded,
 * the QR unit, the matrix under assembly and the whole vector path are emptied, both banks return
   to FREE, and the job numbers and vector number restart at 0,
-* an LLR beat already presented stays valid until it is taken, and the rest of the output buffer
-  is dropped.
+* an LLR beat presented in the cycle of the write or the cycle after it stays valid until it is
+  taken, and the rest of the output buffer is dropped. The output buffer still counts the dropped
+  beats as held in the first flush cycle, so that count decides advance two cycles later and with
+  it the slot parity and acceptance cycles after the flush.
+
+With the write's access phase in cycle ``W``, STATUS shows both banks FREE from ``W + 2``, with
+BANK0_JOB and BANK1_JOB at 0, and FLUSHED from ``W + 3`` at the latest. A kept LLR beat delays
+FLUSHED until after it is taken.
 
 The configuration table, the error counters, IRQ_STATUS and the beat and job counters are kept.
-FLUSHED rises when everything is empty. Software stops both sources, clears FLUSH and restarts
+A flush drops no count already made and makes none for what it discards. ERR_SHORT and ERR_INDEX
+count the beats accepted up to cycle ``W``, and beats discarded in the flush are never errors.
+ERR_DUP counts a matrix whose store write (``g + 104``) falls no later than ``W + 1``, and the
+matrices that the flush drops before that are not counted. ERR_UNLOADED counts a vector whose
+advance cycle ``a + 3`` falls no later than ``W``, and the vectors that the flush drops before that
+are not counted. An LLR beat kept through the flush is counted in VEC_COUNT when it is taken. Software stops both sources, clears FLUSH and restarts
 them with a new job. A flush discards a beat that was stalled on an input, so no stale beat enters
 the next job.
 
