@@ -172,12 +172,14 @@ Latency bound
 
 The input unit has the codeword in its buffer, ready for the copy, at most ``C_in = 8`` cycles
 after the handshake of its last beat. Complete codewords and markers then wait in an item queue of
-eight entries until their slot is free. The copy takes 24 cycles and the start one more. The
-output unit presents the first beat of an item at most ``C_out = 4`` cycles after the item is done
-and the previous item's last beat was taken, and then one beat a cycle while tready is high. With
-m_axis_bits_tready high, the latency of codeword c is at most
+eight entries until their slot is free. A codeword that enters the item queue in cycle ``q`` with
+its slot free is claimed in ``q + 1``, its 24 rows are loaded in cycles ``q + 5`` to ``q + 28`` and
+it starts in ``q + 29``, so the copy with its start takes 29 cycles. The output unit presents the
+first beat of an item at most ``C_out = 4`` cycles after the item is done and the previous item's
+last beat was taken, and then one beat a cycle while tready is high. With m_axis_bits_tready high,
+the latency of codeword c is at most
 
-``L_bound(c) = C_in + 75 + T_prev + T_own + (S + 10) * (B_max + C_out)``
+``L_bound(c) = C_in + 87 + T_prev + T_own + (S + 10) * (B_max + C_out)``
 
 where ``T_own`` is the larger ``T_max`` of codeword c and of the codeword taken from the input
 before it, ``T_prev`` is the largest ``T_max`` of the ``S + 8`` items taken before codeword c (0
@@ -185,11 +187,17 @@ for a marker), each for its own code, limit and early-termination setting, and `
 the largest number of beats of a codeword.
 
 The bound follows from what can be ahead of codeword c when its last beat is taken. The items not
-yet output then sit in the slots (at most S, each copied already, so done within ``25 + T_prev``
-cycles), in the item queue (markers and at most one other codeword) or in the buffer. They leave
-in order, each in at most ``B_max + C_out`` cycles once done. The codeword before c and codeword
-c itself are copied one after the other as their slots free up, and take at most ``T_own`` to
-decode.
+yet output then sit in the slots (at most S, each copied already or in its copy, so done within
+``29 + T_prev`` cycles), in the item queue (markers and at most one other codeword) or in the
+buffer. They leave in order, each in at most ``B_max + C_out`` cycles once done. The codeword
+before c and codeword c itself are copied one after the other as their slots free up, and take at
+most ``T_own`` to decode. The constant 87 counts the three copies of 29 cycles.
+
+For example, a codeword of n = 648 at rate 1/2 with a limit of 1, alone in an idle decoder with both
+readies high, has its last input beat taken in cycle 40. It enters the item queue in 46, is claimed
+in 47, loaded in 51 to 74 and started in 75, is done in 279 (the slot-alone time of 204 cycles in
+the cycle table) and presents its first output beat in 282. That is ``T + 38`` cycles after the last
+input beat, within ``C_in + 29 + T + C_out = T + 41``.
 
 Unit ports
 ----------

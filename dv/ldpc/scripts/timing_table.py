@@ -20,13 +20,13 @@ PARTNER_LIMIT = 15
 
 # Latency bound terms of the microarchitecture document
 C_IN = 8
-COPY_AND_START = 75
+QUEUE_TO_START = 29
+COPY_AND_START = 3 * QUEUE_TO_START
 B_MAX = 13
 C_OUT = 4
 CORES = 2
 SLOTS = 2 * CORES
-COPY = 24
-START = 1
+CLAIM_TO_START = QUEUE_TO_START - 1
 TARGET_CYCLES = 540
 
 
@@ -151,7 +151,7 @@ def main():
     # Throughput
     out += section("Throughput")
     out += paragraph(f"""With {CORES} cores and {SLOTS} slots in rotation, a stream of one code
-        holds each slot for the copy ({COPY} cycles), the start ({START}), the start to done
+        holds each slot from its claim to the start ({CLAIM_TO_START} cycles), the start to done
         time of {TABLE_LIMIT} iterations beside a partner of the same code (the later of the
         two slots), the output of {B_MAX} beats and C_out = {C_OUT}. The table gives that slot
         time over {SLOTS} at n = 1,944 against the target of {TARGET_CYCLES} cycles a
@@ -161,7 +161,7 @@ def main():
         if CODES[code]["n"] != 1944:
             continue
         done = max(pairs[code, code])
-        slot_time = COPY + START + done + B_MAX + C_OUT
+        slot_time = CLAIM_TO_START + done + B_MAX + C_OUT
         rows.append([label(code)[1], done, slot_time, f"{slot_time / SLOTS:.2f}", TARGET_CYCLES])
     out += rst_table(["rate", "start to done", "slot time", "cycles a codeword", "target"], rows)
     out.append("")
@@ -193,7 +193,7 @@ def main():
     spread = (SLOTS + 10) * (B_MAX + C_OUT)
     out += section("Latency bound")
     out += paragraph(f"""The bound of the microarchitecture document takes C_in = {C_IN}, the
-        constant {COPY_AND_START}, B_max = {B_MAX} and C_out = {C_OUT}. With {CORES} cores
+        constant {COPY_AND_START} (three copies of {QUEUE_TO_START} cycles), B_max = {B_MAX} and C_out = {C_OUT}. With {CORES} cores
         (S = {SLOTS}) the last term (S + 10) * (B_max + C_out) is {spread}. For a stream of one
         code at n = 1,944 with a limit of {TABLE_LIMIT} and no early termination, T_prev and
         T_own both equal T_max, so the bound is {C_IN} + {COPY_AND_START} + 2 * T_max +

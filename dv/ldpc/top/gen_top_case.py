@@ -28,11 +28,10 @@ MAX_CORES = 4
 
 # Latency bound terms of the microarchitecture document
 C_IN = 8
-COPY_AND_START = 75
+QUEUE_TO_START = 29
+COPY_AND_START = 3 * QUEUE_TO_START
 B_MAX = 13
 C_OUT = 4
-COPY = 24
-START = 1
 
 END_KINDS = {"none": 0, "flush": 1, "reset": 2}
 # How a segment that starts at reset offers its first beat and APB write (true is cycle1)
@@ -105,7 +104,7 @@ def load_t_max(cache):
 def latency_bounds(items, t_max):
     """L_bound of every codeword for 1 to MAX_CORES cores, 0 for markers.
 
-    C_in + 75 + T_prev + T_own + (S + 10) * (B_max + C_out), over the items in the order they
+    C_in + 87 + T_prev + T_own + (S + 10) * (B_max + C_out), over the items in the order they
     were taken from the input: T_prev is the largest T_max of the S + 8 items before the codeword,
     T_own the larger of its own and that of the codeword before it.
     """
@@ -307,7 +306,7 @@ def main():
     settings.update(description.get("settings", {}))
     if settings.pop("accept_after_copy", False):
         pace = settings["pace"]
-        copied = first_items[0].last_input_beat + 1 + math.ceil((C_IN + COPY + START) / pace)
+        copied = first_items[0].last_input_beat + 1 + math.ceil((C_IN + QUEUE_TO_START) / pace)
         settings["accept_from_beat"] = copied
     with open(out / "case.txt", "w") as text:
         for name, value in settings.items():
