@@ -218,29 +218,40 @@ Errors
 Every error has an outcome at the ports, and every job that starts on the input ends with an
 item carrying end_of_job on the output.
 
-=========================================  =================================================
-case                                       outcome
-=========================================  =================================================
-refused job table entry                    the job's beats are taken and dropped up to its
-                                           tlast, then one marker with config_error and
-                                           end_of_job; COUNT_CONFIG counts one
-tlast before the job's last codeword is    every codeword completed before it is decoded and
-complete                                   output, an incomplete codeword is dropped, then a
-                                           marker with framing_error and end_of_job;
-                                           COUNT_FRAMING counts one
-no tlast on the job's last beat            every codeword is decoded, the last without
-                                           end_of_job, later beats are dropped up to the next
-                                           tlast, then a marker with framing_error and
-                                           end_of_job; COUNT_FRAMING counts one
-a first flag inside a job                  the open job ends as if its previous beat had
-                                           carried tlast (marker with framing_error and
-                                           end_of_job, one count), and the beat starts a new
-                                           job
-a beat without the first flag outside a    the beat is dropped; COUNT_FRAMING counts one at
-job                                        the first beat of each run of such beats, which
-                                           ends at a beat with tlast, at a beat with the
-                                           first flag or at FLUSH
-=========================================  =================================================
+The count of an error is made in one cycle, in which COUNT_FRAMING or COUNT_CONFIG counts it
+(a read shows it from the next cycle) and the IRQ_STATUS bit is set at the end. Each case below
+gives that cycle from h, the handshake cycle of the beat that reveals the error. Every beat taken
+is decided three cycles after its handshake, so the cycles follow from the ports alone.
+
+==============================  ================================================================
+case                            outcome
+==============================  ================================================================
+refused job table entry         the job's beats are taken and dropped up to its tlast, then one
+                                marker with config_error and end_of_job; COUNT_CONFIG counts one
+                                in cycle h + 4, where h is the handshake of the job's first beat
+tlast before the job's last     every codeword completed before it is decoded and output, an
+codeword is complete            incomplete codeword is dropped, then a marker with framing_error
+                                and end_of_job; COUNT_FRAMING counts one in cycle h + 4, where h
+                                is the handshake of the beat with tlast
+no tlast on the job's last      every codeword is decoded, the last without end_of_job, later
+beat                            beats are dropped up to the next tlast, then a marker with
+                                framing_error and end_of_job; COUNT_FRAMING counts one in cycle
+                                h + 4, where h is the handshake of the last beat of the job's
+                                last codeword
+a first flag inside a job       the open job ends as if its previous beat had carried tlast
+                                (marker with framing_error and end_of_job, one count), and the
+                                beat starts a new job; COUNT_FRAMING counts one in cycle h + 4,
+                                where h is the handshake of the beat with the first flag
+a beat without the first flag   the beat is dropped; COUNT_FRAMING counts one at the first beat
+outside a job                   of each run of such beats, which ends at a beat with tlast, at a
+                                beat with the first flag or at FLUSH, in cycle h + 4, where h is
+                                the handshake of that first beat
+==============================  ================================================================
+
+One beat can reveal two errors. When a first flag inside a job comes on a beat that also
+reveals a framing error of its own job (a tlast that leaves its codeword incomplete, for
+example), COUNT_FRAMING counts the first in cycle h + 4 and the second in cycle h + 5. When the
+new job's entry is refused, COUNT_FRAMING and COUNT_CONFIG both count in cycle h + 4.
 
 A refused job whose beats run on without tlast ends at the next beat with the first flag, which
 starts a new job, and at a FLUSH. When a first flag ends it, its marker carries framing_error
@@ -265,6 +276,12 @@ whose first output beat is already presented on m_axis_bits is not dropped: it r
 with flushed set on its last beat. When its last beat is already presented at the flush (the only
 beat of a marker, for example), that beat goes out unchanged with flushed clear, because a
 presented beat must not change. The counters and the job table keep their values.
+
+FLUSH drops every framing and configuration error count that has not been made by the cycle of
+the FLUSH write's access phase: such an error is never counted, and no error is counted in
+COUNT_FRAMING, COUNT_CONFIG or IRQ_STATUS from the cycle after that access phase while FLUSH is
+set. With the access phase in cycle a, an error whose count the Errors section places in cycle
+c is counted when c <= a and dropped when c > a.
 
 Software that flushes must also restart its producer at a job boundary, because the beats of the
 interrupted job that arrive after the flush are dropped as beats outside a job, and counted as one
