@@ -98,12 +98,15 @@ For example, a 1,944-bit job with no shortening, puncturing or repetition takes 
 codeword, and the last beat of each codeword holds 24 LLRs and 8 ignored lanes.
 
 s_axis_llr_tready is low while both halves of the input buffer hold codewords that have not yet
-been copied into a slot, while six or more complete codewords and markers wait for their slots
-(the input unit queues eight, and one beat can add three), in the cycle after a FLUSH request, and
-in reset and cycle 0. In a job whose entry has a shortening of at least k - 97 and a puncturing of at least
-n - k - 97, so that a codeword can take three beats or fewer, the input also takes one beat at a
-time and holds tready low while the previous beat is still in its three-stage beat pipeline.
-Otherwise a beat is taken in every cycle.
+been copied into a slot, while six or more complete codewords and markers wait for their slots,
+each counted from the handshake of the beat that completes it (the input unit queues eight, and one
+beat can add three), in the cycle after a FLUSH request, and in reset and cycle 0. A codeword or
+marker waits from that handshake until its slot is claimed, and a FLUSH drops every one that waits.
+A beat taken is decided three cycles after its handshake and never waits for room in the queue. In
+a job whose entry has a shortening of at least k - 97 and a puncturing of at least n - k - 97, so
+that a codeword can take three beats or fewer, the input also takes one beat at a time and holds
+tready low while the previous beat is still in its three-stage beat pipeline. Otherwise a beat is
+taken in every cycle.
 
 Output stream
 -------------
@@ -252,6 +255,11 @@ One beat can reveal two errors. When a first flag inside a job comes on a beat t
 reveals a framing error of its own job (a tlast that leaves its codeword incomplete, for
 example), COUNT_FRAMING counts the first in cycle h + 4 and the second in cycle h + 5. When the
 new job's entry is refused, COUNT_FRAMING and COUNT_CONFIG both count in cycle h + 4.
+COUNT_FRAMING makes at most one count a cycle, in the order of the beats, and a count whose
+cycle an earlier count has taken is made in the next cycle, h + 5. Only the second count of a
+beat takes the cycle of a later count, so this happens to a framing error revealed by the beat
+taken right after such a beat, and then to one revealed by each next beat of an unbroken run of
+consecutive beats with one, and never makes a count later than h + 5.
 
 A refused job whose beats run on without tlast ends at the next beat with the first flag, which
 starts a new job, and at a FLUSH. When a first flag ends it, its marker carries framing_error

@@ -50,7 +50,13 @@ The repetition's read-modify-write runs a row ahead: the next row is read early,
 from the row write queue, and rows 0 and 1 are kept in registers for the wrap, so no repetition
 stalls the input. The copy cuts each block column out of a two-row window of the transmitted
 word, puts 127 in the shortened lanes and 0 in the punctured lanes, and loads one row a cycle.
-A codeword is in the item queue 6 cycles after its last beat's handshake.
+The framing takes a beat only while the item queue has room for three items beyond those that wait
+for their slots and those that the beats in its pipeline will add, which it finds from their first
+flags and tlast, the job state and the LLRs left in the open codeword. The room is a flag
+registered from the next-state counts, and a beat is decided three cycles after its handshake and
+never waits for room. A codeword is in the item queue 6 cycles after its last beat's handshake. The
+error counts leave the framing one a cycle, four cycles after the handshake of the beat that
+reveals them, and in a FLUSH cycle they are held back and dropped.
 
 The core
 --------

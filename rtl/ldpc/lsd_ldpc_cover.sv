@@ -80,7 +80,7 @@ module lsd_ldpc_framing_cover (
     input logic tvalid,
     input logic buffer_full,
     input logic short_hold,
-    input logic queue_stall
+    input logic queue_short
 );
 
   // The error cases of the interface
@@ -121,7 +121,7 @@ module lsd_ldpc_framing_cover (
   short_job_hold_c :
   cover property (@(posedge clk) disable iff (!rst_n) tvalid && short_hold);
   queue_full_c :
-  cover property (@(posedge clk) disable iff (!rst_n) queue_stall);
+  cover property (@(posedge clk) disable iff (!rst_n) tvalid && queue_short);
 
 endmodule
 
@@ -313,7 +313,7 @@ bind lsd_ldpc_framing lsd_ldpc_framing_cover u_framing_cover (
     .tvalid            (s_axis_llr_tvalid),
     .buffer_full       (held_two),
     .short_hold        (short_hold),
-    .queue_stall       (valid_s2 && !input_framing_marker_room)
+    .queue_short       (!input_framing_beat_room)
 );
 
 bind lsd_ldpc_dispatch lsd_ldpc_dispatch_cover #(

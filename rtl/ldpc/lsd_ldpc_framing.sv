@@ -6,8 +6,9 @@
 // goes to the buffer also gets its place there. The buffer keeps each codeword in transmitted
 // order as rows of 81 LLRs, so a beat lands at one offset and runs on into the next row, except
 // where the transmitted word ends and the repetition starts again from its first LLR. Beats are
-// refused while two complete codewords are held, while the item queue is short of room, and in a
-// job whose codewords may be three beats or shorter, which keeps one beat in flight at a time.
+// refused while two complete codewords are held, while the item queue lacks room for the items
+// that the beats in flight and one more beat can add, and in a job whose codewords may be three
+// beats or shorter, which keeps one beat in flight at a time.
 module lsd_ldpc_framing
   import lsd_ldpc_pkg::*;
 #(
@@ -63,7 +64,9 @@ module lsd_ldpc_framing
 
     // Item queue room
     input  logic       input_framing_marker_room,
-    output logic [1:0] framing_input_items
+    input  logic       input_framing_beat_room,
+    output logic [1:0] framing_input_items,
+    output logic [2:0] framing_input_pending
 );
 
   localparam int unsigned ROTATE_W = 5;
@@ -112,6 +115,18 @@ module lsd_ldpc_framing
   logic stall;
   logic move;
   logic go;
+
+  // Items of the beats in flight, in the order s2, s1, s0 and the beat taken in this cycle: the
+  // job is open before the beat, the open codeword can still end at it, and its beats before it
+  localparam int unsigned FLIGHT = 4;
+  logic [FLIGHT-1:0] flight_valid;
+  logic [FLIGHT-1:0] flight_first;
+  logic [FLIGHT-1:0] flight_last;
+  logic [FLIGHT-1:0] flight_open;
+  logic [FLIGHT-1:0] flight_chain;
+  logic [FLIGHT-1:0][1:0] flight_position;
+  logic [FLIGHT-1:0] flight_ends;
+  logic [FLIGHT-1:0][1:0] flight_items;
 
   // Job lengths at the decision stage. The bases of the entry are only read through the lengths.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -196,17 +211,60 @@ module lsd_ldpc_framing
   logic count_config;
   logic run_drop;
 
-  // Framing error pulses, up to two a beat
+  // Framing error pulses, up to two a beat, and the configuration error pulse
   logic [1:0] framing_pending_q;
   logic [2:0] framing_total;
+  logic framing_error_q;
+  logic config_error_q;
 
-  // Stream handshake, held while the decided beat waits for a free half or for queue room
+  // Stream handshake, held while the decided beat waits for a free half or for queue room. A beat
+  // is taken only while the queue has room for the items that wait for their slots, those of every
+  // beat in flight and three more, so a beat never waits for queue room.
   assign stall = valid_s2 && ((buffer_framing_busy && !codeword_active_q) ||
       !input_framing_marker_room);
   assign move = !stall;
   assign go = valid_s2 && move;
-  assign s_axis_llr_tready = out_of_reset_q && !regs_flush && move && !held_two && !short_hold;
+  assign s_axis_llr_tready = out_of_reset_q && !regs_flush && move && !held_two && !short_hold &&
+      input_framing_beat_room;
   assign accept = s_axis_llr_tvalid && s_axis_llr_tready;
+
+  // Items that the beats in flight will add when they are decided, found before from their flags,
+  // the job state and the LLRs left in the open codeword.
+  // In a job whose codewords are four beats or longer, a beat with the first flag adds a marker
+  // before it when a job is open and one after it with tlast, and cannot end a codeword of its own.
+  // Any other beat adds nothing outside a job, and inside one a marker after it with tlast and its
+  // codeword when it is the last beat of the open codeword, but no marker after the job's last
+  // codeword. Only the open codeword can end among the beats in flight. A beat of a job of short
+  // codewords is not found exactly, but no other beat is taken while it is in flight, and once it
+  // is decided its own items count.
+  assign flight_valid = {accept, valid_s0, valid_s1, valid_s2};
+  assign flight_first = {user.first, beat_s0.user.first, beat_s1.user.first, beat_s2.user.first};
+  assign flight_last = {s_axis_llr_tlast, beat_s0.last, beat_s1.last, beat_s2.last};
+  assign flight_open[0] = state_q != STATE_IDLE;
+  assign flight_chain[0] = codeword_active_q;
+  assign flight_position[0] = '0;
+
+  for (genvar i = 0; i < FLIGHT; i++) begin : g_flight
+    assign flight_ends[i] = flight_chain[i] && flight_valid[i] && !flight_first[i] &&
+        (remaining_q > TOTAL_W'(flight_position[i]) * TOTAL_W'(IN_LANES)) &&
+        (remaining_q <= (TOTAL_W'(flight_position[i]) + TOTAL_W'(1)) * TOTAL_W'(IN_LANES));
+    assign flight_items[i] = !flight_valid[i] ? 2'd0 :
+        flight_first[i] ? 2'(flight_open[i]) + 2'(flight_last[i]) : !flight_open[i] ? 2'd0 :
+        2'(flight_last[i]) + 2'(flight_ends[i]) -
+        2'(flight_ends[i] && flight_last[i] && last_codeword_q);
+    if (i + 1 < FLIGHT) begin : g_next
+      assign flight_open[i+1] = flight_valid[i] ?
+          !flight_last[i] && (flight_first[i] || flight_open[i]) : flight_open[i];
+      assign flight_chain[i+1] = flight_chain[i] &&
+          !(flight_valid[i] && (flight_first[i] || flight_last[i] || flight_ends[i]));
+      assign flight_position[i+1] = flight_position[i] + 2'(flight_valid[i]);
+    end
+  end
+
+  // In the next cycle. A beat decided in this cycle counts by the items it adds.
+  assign framing_input_pending = move ?
+      3'(flight_items[1]) + 3'(flight_items[2]) + 3'(flight_items[3]) :
+      3'(flight_items[0]) + 3'(flight_items[1]) + 3'(flight_items[2]);
 
   // Beats of the open codeword already taken but not yet decided, oldest first. A first flag ends
   // the codeword and tlast ends the count, because the codeword cannot go on past either.
@@ -588,21 +646,26 @@ module lsd_ldpc_framing
   // Counters and status. A beat can count two framing errors, the second goes out a cycle later.
   assign framing_total = 3'(framing_pending_q) + 3'(count_before) + 3'(count_main);
 
+  // FLUSH drops every count not made by the cycle of its write's access phase: a count due in the
+  // flush cycle is held back there, and the registers clear at its end.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       framing_pending_q <= '0;
-      input_regs_framing_error <= 1'b0;
-      input_regs_config_error <= 1'b0;
+      framing_error_q <= 1'b0;
+      config_error_q <= 1'b0;
     end else if (regs_flush) begin
       framing_pending_q <= '0;
-      input_regs_framing_error <= 1'b0;
-      input_regs_config_error <= 1'b0;
+      framing_error_q <= 1'b0;
+      config_error_q <= 1'b0;
     end else begin
       framing_pending_q <= 2'(framing_total - 3'(framing_total != '0));
-      input_regs_framing_error <= framing_total != '0;
-      input_regs_config_error <= count_config;
+      framing_error_q <= framing_total != '0;
+      config_error_q <= count_config;
     end
   end
+
+  assign input_regs_framing_error = framing_error_q && !regs_flush;
+  assign input_regs_config_error  = config_error_q && !regs_flush;
 
   // Out of reset. The ready takes this register instead of rst_n, so that the reset input reaches
   // no output port through logic. A beat offered in reset or in the first cycle after it waits.

@@ -2,9 +2,9 @@
 //
 // Complete codewords and markers wait in a short item queue in input order. The head item claims
 // the next slot of the rotation when the dispatch unit reports it free, and a codeword then starts
-// its 24-row copy into that slot's core. A marker only claims the slot. The framing holds its
-// beats only while both buffer halves hold complete codewords, or while the items not yet claimed
-// leave the queue too little room.
+// its 24-row copy into that slot's core. A marker only claims the slot. The framing refuses beats
+// while both buffer halves hold complete codewords, and while the items not yet claimed and those
+// that the beats in flight can add leave the queue too little room for one more beat.
 module lsd_ldpc_input
   import lsd_ldpc_pkg::*;
 #(
@@ -89,7 +89,9 @@ module lsd_ldpc_input
 
   // Items
   logic input_framing_marker_room;
+  logic input_framing_beat_room;
   logic [1:0] framing_input_items;
+  logic [2:0] framing_input_pending;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic framing_input_marker_valid;
@@ -111,6 +113,9 @@ module lsd_ldpc_input
   logic [QUEUE_W-1:0] queue_write_q;
   logic [COUNT_Q_W-1:0] queue_count_q;
   logic [COUNT_Q_W-1:0] occupancy_q;
+  logic [COUNT_Q_W-1:0] occupancy_d;
+  logic beat_room_q;
+  logic beat_room_d;
   logic [ITEMS_MAX-1:0] push_valid;
   queue_entry_t [ITEMS_MAX-1:0] push_entry;
   logic [ITEMS_MAX-1:0][QUEUE_W-1:0] push_index;
@@ -162,7 +167,9 @@ module lsd_ldpc_input
       .buffer_framing_full         (buffer_framing_full),
       .buffer_framing_one_full     (buffer_framing_one_full),
       .input_framing_marker_room   (input_framing_marker_room),
-      .framing_input_items         (framing_input_items)
+      .input_framing_beat_room     (input_framing_beat_room),
+      .framing_input_items         (framing_input_items),
+      .framing_input_pending       (framing_input_pending)
   );
 
   lsd_ldpc_input_buffer #(
@@ -238,11 +245,18 @@ module lsd_ldpc_input
   assign head = queue_q[queue_read_q];
 
   // Every item decided at the framing is counted until its claim, and a beat is decided only
-  // while the queue has room for all three items it can bring
+  // while the queue has room for all three items it can bring. A beat is taken only while the
+  // queue also has room for the items that the beats ahead of it add, so a beat never waits for
+  // room. That room is registered from the next-state counts, to keep tready short.
   assign input_framing_marker_room = occupancy_q <= COUNT_Q_W'(QUEUE_DEPTH - ITEMS_MAX);
+  assign input_framing_beat_room = beat_room_q;
 
   assign claim = (queue_count_q != '0) && dispatch_input_free && !regs_flush &&
       (head.meta.marker || buffer_input_copy_idle);
+
+  assign occupancy_d = occupancy_q + COUNT_Q_W'(framing_input_items) - COUNT_Q_W'(claim);
+  assign beat_room_d = occupancy_d + COUNT_Q_W'(framing_input_pending) <=
+      COUNT_Q_W'(QUEUE_DEPTH - ITEMS_MAX);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,16 +264,19 @@ module lsd_ldpc_input
       queue_write_q <= '0;
       queue_count_q <= '0;
       occupancy_q   <= '0;
+      beat_room_q   <= 1'b1;
     end else if (regs_flush) begin
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
       occupancy_q   <= '0;
+      beat_room_q   <= 1'b1;
     end else begin
       queue_write_q <= queue_write_q + QUEUE_W'(push_count);
       if (claim) queue_read_q <= queue_read_q + QUEUE_W'(1);
       queue_count_q <= queue_count_q + COUNT_Q_W'(push_count) - COUNT_Q_W'(claim);
-      occupancy_q   <= occupancy_q + COUNT_Q_W'(framing_input_items) - COUNT_Q_W'(claim);
+      occupancy_q   <= occupancy_d;
+      beat_room_q   <= beat_room_d;
     end
   end
 

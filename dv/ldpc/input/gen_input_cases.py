@@ -113,11 +113,14 @@ class Reference:
         self.state = "idle"
         self.run = False
 
-    def flush(self, keep):
-        """FLUSH once the first keep items have been claimed: the rest and the open job go."""
+    def flush(self, keep, framing=0, config=0):
+        """FLUSH once the first keep items have been claimed: the rest and the open job go, with
+        the error counts that it drops because they were not yet made."""
         del self.items[keep:]
         self.state = "idle"
         self.run = False
+        self.framing -= framing
+        self.config -= config
 
     def marker(self, framing, config):
         self.items.append(("M", self.job, framing, config))
@@ -281,6 +284,112 @@ def garbage(rng, count, job, gap):
             for _ in range(count)]
 
 
+def one_beat_entry(limit, codewords):
+    """n = 1,296 rate 3/4, shortened and punctured to one beat of 32 LLRs a codeword."""
+    _, n, k = dims(1, 2)
+    return Entry(1, 2, limit, 1, codewords, (k - 16, 0), (n - k - 16, 0), (0, 0))
+
+
+def queue_room(rng, reference, table, lines, emit):
+    """Items fill the queue while every slot is busy, and a beat is offered with six waiting.
+
+    Nine one-beat jobs, each offered as soon as the one before was taken: entry 1 takes one
+    codeword, entry 2 two and entry 3 is refused. The beat of the ninth job must wait for tready
+    until fewer than six items wait, and its codeword must then reach the queue within C_in."""
+    entries = {1: one_beat_entry(1, 1), 2: one_beat_entry(1, 2), 3: one_beat_entry(0, 1)}
+    for index, entry in entries.items():
+        table[index] = entry
+        lines.append(entry.line(index))
+    # Every slot stays busy long after its claim, so the items wait in the queue
+    lines.append("P 150")
+    jobs = ((1, True), (1, False), (3, False), (3, True), (3, False), (2, True), (3, False),
+            (3, True), (2, True))
+    for job, last in jobs:
+        beat = Beat([random_llr(rng) for _ in range(LANES)], True, last, job, 0)
+        emit(beat, entries[job])
+    lines.append("P 0")
+
+
+def flush_count(rng, reference, table, lines, emit):
+    """FLUSH at every offset from 0 to 6 cycles after a beat that reveals errors.
+
+    Each case starts on an idle input with every count made, holds the dispatch so that nothing
+    of the case is claimed, offers its beats, which are taken in consecutive cycles, and writes
+    FLUSH with its access phase `offset` cycles after the last beat's handshake. The count of an
+    error is due in cycle h + 4 (h + 5 for a second framing error of the beat), the framing counts
+    go one a cycle in order, and a count is made when the access phase is in its cycle or later."""
+    _, n, k = dims(2, 0)
+    long_entry = Entry(2, 0, 1, 0, 1, (0, 0), (0, 0), (0, 0))
+    two_words = Entry(2, 0, 1, 0, 2, (0, 0), (0, 0), (0, 0))
+    refused = Entry(2, 0, 0, 0, 1, (0, 0), (0, 0), (0, 0))
+    table[1], table[2], table[3] = long_entry, two_words, refused
+    for index in (1, 2, 3):
+        lines.append(table[index].line(index))
+
+    def job(entry, index, gap):
+        return job_beats(rng, entry, index, lambda: gap)
+
+    cases = []
+    # No tlast on the job's last beat
+    beats = job(long_entry, 1, 0)
+    beats[-1].last = False
+    cases.append(("no_tlast", beats))
+    # tlast at the end of the first of two codewords
+    beats = job(two_words, 2, 0)
+    cases.append(("codeword_tlast", beats[:(two_words.received_length(0) + LANES - 1) // LANES]))
+    cases[-1][1][-1].last = True
+    # A first flag inside a job, on a beat without tlast
+    beats = job(long_entry, 1, 0)[:5] + job(long_entry, 1, 0)[:1]
+    cases.append(("first_inside", beats))
+    # A first flag inside a job, on a beat with tlast that leaves its codeword incomplete: two
+    # framing errors
+    beats = job(long_entry, 1, 0)[:5] + job(long_entry, 1, 0)[:1]
+    beats[-1].last = True
+    cases.append(("first_inside_tlast", beats))
+    # A first flag inside a job whose own entry is refused: a framing and a configuration error
+    beats = job(long_entry, 1, 0)[:5] + garbage(rng, 1, 3, lambda: 0)
+    beats[-1].first = True
+    cases.append(("first_inside_refused", beats))
+    # A refused entry
+    beats = garbage(rng, 1, 3, lambda: 0)
+    beats[0].first = True
+    beats[0].last = True
+    cases.append(("refused", beats))
+    # A beat outside a job, after a clean job
+    beats = job(long_entry, 1, 0) + garbage(rng, 1, 1, lambda: 0)
+    cases.append(("outside", beats))
+    # A beat outside a job with tlast right after a beat with two framing errors: its count waits
+    # a cycle behind the second of them
+    beats = job(long_entry, 1, 0)[:5] + job(long_entry, 1, 0)[:1] + garbage(rng, 1, 1, lambda: 0)
+    beats[-2].last = True
+    beats[-1].last = True
+    cases.append(("outside_behind_two", beats))
+
+    for name, beats in cases:
+        for offset in range(7):
+            keep = len(reference.items)
+            lines.append("H %d" % keep)
+            # The case starts after every earlier count was made
+            beats[0].gap = 20
+            framing_cycles = []
+            config_cycles = []
+            made = 0
+            for index, beat in enumerate(beats):
+                framing, config = emit(beat, table[beat.job])
+                for second in range(framing):
+                    made = max(index + 4 + second, made + 1)
+                    framing_cycles.append(made)
+                config_cycles += [index + 4] * config
+            lines.append("G %d" % offset)
+            access = len(beats) - 1 + offset
+            dropped_framing = sum(1 for cycle in framing_cycles if cycle > access)
+            dropped_config = sum(1 for cycle in config_cycles if cycle > access)
+            reference.flush(keep, dropped_framing, dropped_config)
+            beats = [Beat(list(b.values), b.first, b.last, b.job, b.gap) for b in beats]
+    # The input ends idle after each case, with every later job starting on a first flag
+    lines.append("P 0")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -290,6 +399,8 @@ def main():
     parser.add_argument("--plain", action="store_true", help="no shortening, puncturing or repetition")
     parser.add_argument("--lengths", type=int, nargs="+", default=[0, 1, 2])
     parser.add_argument("--gap", default="random", help="'random' or a fixed idle count between beats")
+    parser.add_argument("--directed", choices=("queue_room", "flush_count"),
+                        help="a directed case instead of random jobs")
     parser.add_argument("--stimulus", required=True)
     parser.add_argument("--expected", required=True)
     args = parser.parse_args()
@@ -301,19 +412,30 @@ def main():
         return int(args.gap)
 
     def emit(beat, entry):
+        """Adds the beat and returns the framing and configuration errors it reveals."""
         codewords = sum(item[0] == "C" for item in reference.items)
+        items = len(reference.items)
+        framing, config = reference.framing, reference.config
         reference.beat(beat, entry if beat.first else None)
         completes = sum(item[0] == "C" for item in reference.items) > codewords
+        items = len(reference.items) - items
+        framing, config = reference.framing - framing, reference.config - config
         word = 0
         for lane, value in enumerate(beat.values):
             word |= (value & 0xFF) << (8 * lane)
-        lines.append("B %d %d %d %d %d %064x" % (beat.gap, int(beat.last), int(beat.first),
-                                                 beat.job, int(completes), word))
+        lines.append("B %d %d %d %d %d %d %d %d %064x" % (
+            beat.gap, int(beat.last), int(beat.first), beat.job, int(completes), items, framing,
+            config, word))
+        return framing, config
 
     reference = Reference()
     table = [Entry(0, 0, 8, 0, 0, (0, 0), (0, 0), (0, 0)) for _ in range(16)]
     lines = []
-    for _ in range(args.jobs):
+    if args.directed == "queue_room":
+        queue_room(rng, reference, table, lines, emit)
+    elif args.directed == "flush_count":
+        flush_count(rng, reference, table, lines, emit)
+    for _ in range(0 if args.directed else args.jobs):
         job = rng.randrange(16)
         kind = "normal"
         if args.errors:

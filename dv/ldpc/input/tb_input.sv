@@ -169,7 +169,11 @@ module tb_input;
   assign dispatch_input_free = !busy_q[fill_q] && !hold;
   assign dispatch_input_slot = SLOT_W'(fill_q);
 
+  // A stimulus line can fix the delay for the claims after it, 0 going back to random delays
+  int unsigned fixed_release = 0;
+
   function automatic int unsigned release_delay();
+    if (fixed_release != 0) return fixed_release;
     return (RELEASE_MAX == 0) ? 1 : $urandom_range(1, RELEASE_MAX);
   endfunction
 
@@ -219,10 +223,12 @@ module tb_input;
       busy_q <= '0;
       loading_q <= '0;
     end
-    if (rst_n && !regs_flush) begin
+    // The register block counts in every cycle, a flush cycle included
+    if (rst_n) begin
       framing_count <= framing_count + int'(input_regs_framing_error);
       config_count  <= config_count + int'(input_regs_config_error);
-
+    end
+    if (rst_n && !regs_flush) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
         if (busy_q[s] && !loading_q[s] && release_q[s] != 0) begin
           release_q[s] <= release_q[s] - 1;
@@ -273,17 +279,22 @@ module tb_input;
   end
 
   // tready is low only while two complete codewords wait for their copy, in a FLUSH cycle and in
-  // reset. Two exceptions are allowed: while the items not yet claimed fill the item queue (only
-  // the unit knows those), and in a job whose codewords may be three beats or shorter, from its
-  // first beat until three cycles after its last, while one of its beats is in flight.
+  // reset. Two exceptions are allowed: while six or more items wait for their slots, counted from
+  // the handshake of the beat that completes each (the unit knows when they are claimed, and the
+  // bench counts those of the beats taken in the three cycles before), and in a job whose
+  // codewords may be three beats or shorter, from its first beat until three cycles after its
+  // last, while one of its beats is in flight.
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned ITEMS_MAX = 3;
   localparam int unsigned SHORT_LIMIT = 97;
   int unsigned held = 0;
+  // Items of the beats taken in each of the three cycles before, newest first
+  int unsigned flight[3] = '{0, 0, 0};
   int unsigned queue_low_cycles = 0;
   int unsigned short_low_cycles = 0;
   int unsigned first_cycle_beats = 0;
   bit beat_completes = 1'b0;
+  int unsigned beat_items = 0;
   bit queue_short;
   bit port_short = 1'b0;
   bit beat_short;
@@ -301,6 +312,75 @@ module tb_input;
     );
   endfunction
 
+  // Cycles of the error counts. The count of an error is made in cycle h + 4, where h is the
+  // handshake of the beat that reveals it, and a second framing error of the beat in h + 5. The
+  // framing counts go one a cycle in order, so a count whose cycle an earlier one took comes a
+  // cycle later. A flush cycle drops every count not yet made.
+  int unsigned cycle = 0;
+  int unsigned beat_framing = 0;
+  int unsigned beat_config = 0;
+  int unsigned framing_due[$];
+  int unsigned config_due[$];
+  int unsigned framing_late = 0;
+  int count_errors = 0;
+  bit show_beats;
+  int unsigned beats_taken = 0;
+
+  initial show_beats = $test$plusargs("show_beats");
+
+  always @(posedge clk) begin
+    bit framing_expected;
+    bit config_expected;
+    if (rst_n && out_of_reset) begin
+      framing_expected = 1'b0;
+      config_expected  = 1'b0;
+      if (regs_flush) begin
+        framing_due.delete();
+        config_due.delete();
+      end else begin
+        if (framing_due.size() != 0 && framing_due[0] <= cycle) begin
+          framing_expected = 1'b1;
+          if (framing_due[0] < cycle) framing_late++;
+          void'(framing_due.pop_front());
+        end
+        if (config_due.size() != 0 && config_due[0] <= cycle) begin
+          config_expected = 1'b1;
+          if (config_due[0] < cycle) begin
+            $error("configuration error due in cycle %0d not counted", config_due[0]);
+            count_errors++;
+          end
+          void'(config_due.pop_front());
+        end
+      end
+      if (input_regs_framing_error != framing_expected) begin
+        $error("framing error count %0d in cycle %0d, expected %0d", input_regs_framing_error,
+               cycle, framing_expected);
+        count_errors++;
+      end
+      if (input_regs_config_error != config_expected) begin
+        $error("configuration error count %0d in cycle %0d, expected %0d", input_regs_config_error,
+               cycle, config_expected);
+        count_errors++;
+      end
+      if (s_axis_llr_tvalid && s_axis_llr_tready) begin
+        if (beat_framing >= 1) framing_due.push_back(cycle + 4);
+        if (beat_framing >= 2) framing_due.push_back(cycle + 5);
+        if (beat_config >= 1) config_due.push_back(cycle + 4);
+        if (show_beats) begin
+          $display("beat %0d taken in cycle %0d, occupancy %0d", beats_taken, cycle,
+                   dut.occupancy_q);
+        end
+        beats_taken++;
+      end
+      if (show_beats && dut.buffer_input_push) begin
+        $display("codeword into the item queue in cycle %0d", cycle);
+      end
+      if (show_beats && regs_flush) $display("flush in cycle %0d", cycle);
+    end
+    if (rst_n && out_of_reset) cycle <= cycle + 1;
+    else if (rst_n) cycle <= 1;
+  end
+
   // The buffer's write queue never has to drop a row
   localparam int unsigned WRITE_QUEUE = 4;
   int port_errors = 0;
@@ -317,7 +397,8 @@ module tb_input;
       port_errors++;
     end
     if (rst_n && out_of_reset) begin
-      queue_short = int'(dut.occupancy_q) > QUEUE_DEPTH - ITEMS_MAX;
+      queue_short = int'(dut.occupancy_q) + flight[0] + flight[1] + flight[2] >
+          QUEUE_DEPTH - ITEMS_MAX;
       if (!regs_flush && held < 2 && !s_axis_llr_tready) begin
         if (queue_short) begin
           queue_low_cycles++;
@@ -328,6 +409,10 @@ module tb_input;
           port_errors++;
         end
       end
+      if (s_axis_llr_tready && queue_short) begin
+        $error("tready high while six or more items wait for their slots");
+        port_errors++;
+      end
       if (since_short < 100) since_short++;
       if (s_axis_llr_tvalid && s_axis_llr_tready) begin
         beat_short = s_axis_llr_tuser[IN_USER_W-1] ?
@@ -335,9 +420,13 @@ module tb_input;
         if (s_axis_llr_tuser[IN_USER_W-1]) port_short = beat_short;
         if (beat_short) since_short = 1;
       end
+      flight[2] = flight[1];
+      flight[1] = flight[0];
+      flight[0] = (s_axis_llr_tvalid && s_axis_llr_tready) ? beat_items : 0;
       if (regs_flush) begin
         held = 0;
         port_short = 1'b0;
+        flight = '{0, 0, 0};
       end else begin
         if (s_axis_llr_tvalid && s_axis_llr_tready && beat_completes) held++;
         if (input_core_start_valid != '0) held--;
@@ -387,6 +476,9 @@ module tb_input;
     int unsigned first;
     int unsigned job;
     int unsigned completes;
+    int unsigned count;
+    int unsigned framing;
+    int unsigned config_errors;
     logic [IN_DATA_W-1:0] data;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -425,13 +517,28 @@ module tb_input;
             repeat_extra: COUNT_W'(fields[10])
         };
       end else if (kind == "B") begin
-        code = $fscanf(fd, "%d %d %d %d %d %h", gap, last, first, job, completes, data);
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %h",
+            gap,
+            last,
+            first,
+            job,
+            completes,
+            count,
+            framing,
+            config_errors,
+            data
+        );
         repeat (gap) @(negedge clk);
         s_axis_llr_tvalid = 1'b1;
         s_axis_llr_tdata  = data;
         s_axis_llr_tlast  = last[0];
         s_axis_llr_tuser  = {first[0], JOB_W'(job)};
         beat_completes    = completes[0];
+        beat_items        = count;
+        beat_framing      = framing;
+        beat_config       = config_errors;
         // tready is sampled once it has settled after the falling edge. A beat offered in cycle 0
         // after reset waits, and is taken in cycle 1.
         #1;
@@ -458,6 +565,20 @@ module tb_input;
         s_axis_llr_tlast  = 1'b0;
         s_axis_llr_tuser  = '0;
         beat_completes    = 1'b0;
+        beat_items        = 0;
+        beat_framing      = 0;
+        beat_config       = 0;
+      end else if (kind == "P") begin
+        code = $fscanf(fd, "%d", fixed_release);
+      end else if (kind == "G") begin
+        // FLUSH with the write's access phase the given number of cycles after the last beat's
+        // handshake, so FLUSH is set in the cycle after that
+        code = $fscanf(fd, "%d", gap);
+        repeat (gap) @(negedge clk);
+        regs_flush = 1'b1;
+        @(negedge clk);
+        regs_flush = 1'b0;
+        hold = 1'b0;
       end else if (kind == "H") begin
         code = $fscanf(fd, "%d", index);
         while (claimed != index || loading_q != '0) @(negedge clk);
@@ -523,7 +644,13 @@ module tb_input;
     $display("%0d cycles of tready low for item queue room, %0d in jobs of short codewords",
              queue_low_cycles, short_low_cycles);
     $display("%0d beats offered in cycle 0 after reset", first_cycle_beats);
-    errors += port_errors;
+    if (framing_due.size() != 0 || config_due.size() != 0) begin
+      $error("%0d framing and %0d configuration error counts still due at the end",
+             framing_due.size(), config_due.size());
+      errors++;
+    end
+    $display("%0d framing error counts a cycle late behind an earlier count", framing_late);
+    errors += port_errors + count_errors;
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

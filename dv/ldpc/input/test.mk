@@ -17,7 +17,8 @@ LDPC_INPUT_SRC := rtl/ldpc/lsd_ldpc_pkg.sv rtl/ldpc/lsd_ldpc_ram.sv rtl/ldpc/lsd
 LDPC_INPUT_GEN := $(PYTHON) dv/ldpc/input/gen_input_cases.py
 
 LDPC_INPUT_TESTS := ldpc_input_random ldpc_input_errors ldpc_input_flush ldpc_input_one_core \
-  ldpc_input_pace ldpc_input_full_rate
+  ldpc_input_pace ldpc_input_full_rate ldpc_input_queue_room ldpc_input_queue_room_one_core \
+  ldpc_input_flush_count
 TESTS += $(LDPC_INPUT_TESTS)
 LDPC_TESTS += $(LDPC_INPUT_TESTS)
 
@@ -45,7 +46,8 @@ $(LDPC_INPUT_BUILD)/full/tb: $(LDPC_INPUT_SRC)
 	$(VERILATOR) $(LDPC_INPUT_VFLAGS) -Mdir $(LDPC_INPUT_BUILD)/full -o tb $(LDPC_LINT_VLT) \
 	  $(LDPC_INPUT_SRC) --top-module tb_input -GNUM_CORES=2 -GFULL_RATE=1 -GRELEASE_MAX=60
 
-# $(call ldpc_input_run,name,build,generator options,seed). Tests that share a build wait on its lock.
+# $(call ldpc_input_run,name,build,generator options,seed,plusargs). Tests that share a build wait on
+# its lock.
 define ldpc_input_run
 	@dv/scripts/run_test.sh $(1) bash -c \
 	  'set -e; mkdir -p $(LDPC_INPUT_BUILD); \
@@ -53,7 +55,7 @@ define ldpc_input_run
 	   $(LDPC_INPUT_GEN) $(3) --seed $(4) --stimulus $(LDPC_INPUT_BUILD)/$(1).stim \
 	     --expected $(LDPC_INPUT_BUILD)/$(1).exp; \
 	   $(LDPC_INPUT_BUILD)/$(2)/tb +stimulus=$(LDPC_INPUT_BUILD)/$(1).stim \
-	     +expected=$(LDPC_INPUT_BUILD)/$(1).exp +verilator+seed+$(4) $(LDPC_INPUT_RUN)'
+	     +expected=$(LDPC_INPUT_BUILD)/$(1).exp +verilator+seed+$(4) $(LDPC_INPUT_RUN) $(5)'
 endef
 
 test-ldpc_input_random:
@@ -73,3 +75,16 @@ test-ldpc_input_pace:
 
 test-ldpc_input_full_rate:
 	$(call ldpc_input_run,ldpc_input_full_rate,full,--jobs 12 --plain --lengths 2 --gap 0,46)
+
+# Directed cases. Items fill the queue while every slot is busy, and a beat offered with six of
+# them waiting must wait for tready and then reach the queue within C_in, with two cores and one.
+test-ldpc_input_queue_room:
+	$(call ldpc_input_run,ldpc_input_queue_room,cores2,--directed queue_room,47,+show_beats)
+
+test-ldpc_input_queue_room_one_core:
+	$(call ldpc_input_run,ldpc_input_queue_room_one_core,cores1,--directed queue_room,48,+show_beats)
+
+# FLUSH at every offset from 0 to 6 cycles after a beat that reveals each error case: the bench
+# checks the cycle of every count against h + 4 and h + 5 and the counts that FLUSH drops.
+test-ldpc_input_flush_count:
+	$(call ldpc_input_run,ldpc_input_flush_count,cores2,--directed flush_count,49,+show_beats)
