@@ -113,8 +113,8 @@ each counted from the handshake of the beat that completes it (the input unit qu
 beat can add three), in the cycle after a FLUSH request, and in reset and cycle 0. A codeword or
 marker waits from that handshake until its slot is claimed, and a FLUSH drops every one that waits.
 A beat taken is decided three cycles after its handshake and never waits for room in the queue. In
-a job whose entry has a shortening of at least k - 97 and a puncturing of at least n - k - 97, so
-that a codeword can take three beats or fewer, the input also takes one beat at a time and holds
+a job whose entry has a shortening of at least k - 97 and a puncturing of at least n - k - 97, in
+which a codeword can take three beats or fewer, the input also takes one beat at a time and holds
 tready low while the previous beat is still in its three-stage beat pipeline. Otherwise a beat is
 taken in every cycle.
 
@@ -139,6 +139,7 @@ criterion         12     the criterion held in the last iteration (last beat onl
 iterations        16:13  iterations run, 1 to 15 (last beat only, 0 on a marker)
 end_of_job        17     last item of its job (last beat only)
 flushed           18     the codeword was finishing its output when FLUSH was requested
+                         (last beat only)
 framing_error     19     marker of a framing error
 config_error      20     marker of a refused job table entry
 reserved          23:21  zero
@@ -171,9 +172,9 @@ ID                     0x000   RO      0x4C44_5043
 CTRL                   0x004   WO      bit 0 FLUSH, write 1 to flush
 STATUS                 0x008   RO      bit 0 a job is open on the input (from its first beat to
                                        its end on the input, dropped beats included), bit 1 the
-                                       input buffer holds a codeword or a slot is not free, bit 2
-                                       an item is being sent (from its first presented beat to
-                                       its last handshake)
+                                       input buffer holds a codeword or part of one, or a slot is
+                                       not free, bit 2 an item is being sent (from its first
+                                       presented beat to its last handshake)
 IRQ_STATUS             0x00C   RW1C    bit 0 job end, bit 1 criterion failed, bit 2 framing error,
                                        bit 3 configuration error
 IRQ_ENABLE             0x010   RW      bits 3 to 0, reset 0
@@ -199,7 +200,8 @@ and read zero. Every field resets to zero except the iteration limit.
 
 The interrupt status bits are set by these events: job end when an item with end_of_job leaves
 (its last beat taken), criterion failed when a codeword whose criterion did not hold leaves,
-framing error and configuration error when the input unit counts one. ``irq`` is a register
+framing error and configuration error at the end of the cycle in which the input unit makes
+the count (Errors). ``irq`` is a register
 that is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, in the same cycle as the status bit.
 The counters are 32 bits and wrap.
 
@@ -291,9 +293,9 @@ Writing 1 to CTRL.FLUSH drops everything in flight, from the cycle after the wri
 phase. The open job on the input and every codeword in the input buffer or in a slot are dropped,
 no marker is sent for them, and the input then waits for a beat with the first flag. An item
 whose first output beat is already presented on m_axis_bits is not dropped: it runs to its tlast,
-with flushed set on its last beat. When its last beat is already presented at the flush (the only
-beat of a marker, for example), that beat goes out unchanged with flushed clear, because a
-presented beat must not change. The counters and the job table keep their values.
+with flushed set on its last beat. When its last beat is presented in the cycle of the write's
+access phase or the cycle after it (the only beat of a marker, for example), that beat goes out
+unchanged with flushed clear, because a presented beat must not change. The counters and the job table keep their values.
 
 FLUSH drops every framing and configuration error count that has not been made by the cycle of
 the FLUSH write's access phase: such an error is never counted, and no error is counted in
