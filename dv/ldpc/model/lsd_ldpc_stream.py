@@ -84,6 +84,18 @@ def make_entry(**fields):
     return entry
 
 
+# Cycle of an error's count from the handshake of the beat that reveals it, and of a second
+# framing count on the same beat (interface document, Errors)
+COUNT_CYCLE = {"refused": 4, "early_tlast": 4, "missing_tlast": 4, "first_inside": 4,
+               "outside_job": 4}
+SECOND_COUNT_CYCLE = 5
+
+# A job whose entry has at least this much shortening and puncturing below k and n - k can have
+# codewords of three beats or fewer, and its beats are taken one at a time (interface document,
+# Input stream)
+SHORT_JOB_MARGIN = 97
+
+
 def code_of(entry):
     return 4 * entry["length"] + entry["rate"]
 
@@ -98,6 +110,35 @@ def refused(entry):
     puncture = entry["puncture_base"] + (entry["puncture_extra"] != 0)
     repeat = entry["repeat_base"] + (entry["repeat_extra"] != 0)
     return shorten >= code["k"] or puncture > code["n"] - code["k"] or (puncture > 0 and repeat > 0)
+
+
+def short_job(entry):
+    """True when the input holds its beats one at a time in a job of this entry."""
+    entry = make_entry(**entry)
+    if entry["length"] == LENGTH_RESERVED:
+        return False
+    code = CODES[code_of(entry)]
+    shorten = entry["shorten_base"] + (entry["shorten_extra"] != 0)
+    puncture = entry["puncture_base"] + (entry["puncture_extra"] != 0)
+    return (shorten >= code["k"] - SHORT_JOB_MARGIN
+            and puncture >= code["n"] - code["k"] - SHORT_JOB_MARGIN)
+
+
+@dataclass
+class ErrorCount:
+    """One count of COUNT_FRAMING or COUNT_CONFIG, made cycles after the handshake of beat."""
+    counter: str
+    kind: str
+    beat: int
+    cycles: int
+
+
+@dataclass
+class BeatFraming:
+    """What the framing makes of one beat: whether it belongs to a job of a short entry, and
+    whether that job is still open after it."""
+    short_job: bool
+    open_after: bool
 
 
 @dataclass
@@ -202,6 +243,8 @@ class Decoder:
             self.write_entry(job, entry)
         self.counters = {"codewords": 0, "criterion_fail": 0, "framing": 0, "config": 0}
         self.irq_status = 0
+        self.error_counts = []
+        self.beat_framing = []
         self.state = self.IDLE
         self.stray = False
         self.beat_index = -1
@@ -218,7 +261,10 @@ class Decoder:
         items = []
         for beat in beats:
             self.beat_index += 1
+            in_job = beat.first or self.state != self.IDLE
             items += self._take(beat)
+            self.beat_framing.append(BeatFraming(short_job=in_job and short_job(self.entry),
+                                                 open_after=self.state != self.IDLE))
         self._decode(items)
         for item in items:
             if item.end_of_job:
@@ -231,6 +277,14 @@ class Decoder:
         return items
 
     # Framing
+
+    def _count(self, counter, kind):
+        """Records the count of an error revealed by the current beat. A second framing count
+        on the same beat comes a cycle later."""
+        earlier = [error for error in self.error_counts
+                   if error.beat == self.beat_index and error.counter == counter]
+        cycles = SECOND_COUNT_CYCLE if earlier else COUNT_CYCLE[kind]
+        self.error_counts.append(ErrorCount(counter, kind, self.beat_index, cycles))
 
     def _marker(self, framing=False, config=False):
         if framing:
@@ -247,9 +301,14 @@ class Decoder:
         items = []
         if beat.first:
             # A first flag ends whatever is open with a framing error, a refused job with both errors
-            if self.state in (self.OPEN, self.DROPPING):
+            # The drop after a missing tlast was counted when it began
+            if self.state == self.OPEN:
+                self._count("framing", "first_inside")
+                items.append(self._marker(framing=True))
+            elif self.state == self.DROPPING:
                 items.append(self._marker(framing=True))
             elif self.state == self.REFUSED:
+                self._count("framing", "first_inside")
                 items.append(self._marker(framing=True, config=True))
             self.stray = False
             self.job = beat.job
@@ -257,6 +316,7 @@ class Decoder:
             self.index = 0
             self.lanes = []
             if refused(self.entry):
+                self._count("config", "refused")
                 self.state = self.REFUSED
                 if beat.last:
                     items.append(self._marker(config=True))
@@ -267,6 +327,7 @@ class Decoder:
         if self.state == self.IDLE:
             # One count per run of beats outside a job, and tlast ends the run
             if not self.stray:
+                self._count("framing", "outside_job")
                 self.counters["framing"] += 1
                 self.irq_status |= IRQ_FRAMING
             self.stray = not beat.last
@@ -301,8 +362,10 @@ class Decoder:
             if complete and last_codeword:
                 self.state = self.IDLE
             else:
+                self._count("framing", "early_tlast")
                 items.append(self._marker(framing=True))
         elif complete and last_codeword:
+            self._count("framing", "missing_tlast")
             self.state = self.DROPPING
         return items
 

@@ -488,6 +488,62 @@ def stream_outside():
     expect(framing == [1, 1, 2, 3], framing)
 
 
+def error_counts(decoder):
+    return [(error.counter, error.kind, error.beat, error.cycles) for error in decoder.error_counts]
+
+
+@check
+def stream_count_cycles():
+    first = small_job(8, 260)
+    second = small_job(9, 261)
+    refused_entry = dict(SMALL, limit=0)
+
+    # One count per error, made 4 cycles after the beat that reveals it. Beats are edited on
+    # copies of the jobs.
+    beats = small_job(8, 260).beats[:16]
+    beats[-1].last = True
+    decoder, _ = run_stream({8: first.entry}, beats)
+    expect(error_counts(decoder) == [("framing", "early_tlast", 15, 4)], error_counts(decoder))
+
+    beats = small_job(8, 260).beats
+    beats[-1].last = False
+    decoder, _ = run_stream({8: first.entry, 9: second.entry},
+                            beats + stream.stray_beats(2, job=8) + second.beats)
+    expect(error_counts(decoder) == [("framing", "missing_tlast", 34, 4)], error_counts(decoder))
+
+    decoder, _ = run_stream({8: first.entry, 9: second.entry}, first.beats[:16] + second.beats)
+    expect(error_counts(decoder) == [("framing", "first_inside", 16, 4)], error_counts(decoder))
+
+    decoder, _ = run_stream({8: first.entry}, first.beats + stream.stray_beats(3, job=8))
+    expect(error_counts(decoder) == [("framing", "outside_job", 35, 4)], error_counts(decoder))
+
+    # A refused entry counts at its first beat, whether or not tlast has come
+    decoder, _ = run_stream({3: refused_entry}, stray_job(3, 3, last=False))
+    expect(error_counts(decoder) == [("config", "refused", 0, 4)], error_counts(decoder))
+
+    # Two framing errors on one beat count a cycle apart, a refused entry beside one does not
+    opener = stream.stray_beats(1, job=9)
+    opener[0].first = True
+    opener[0].last = True
+    decoder, _ = run_stream({8: first.entry, 9: second.entry}, first.beats[:16] + opener)
+    expect(error_counts(decoder) == [("framing", "first_inside", 16, 4), ("framing", "early_tlast", 16, 5)],
+           error_counts(decoder))
+    decoder, _ = run_stream({8: first.entry, 3: refused_entry}, first.beats[:16] + stray_job(3, 1))
+    expect(error_counts(decoder) == [("framing", "first_inside", 16, 4), ("config", "refused", 16, 4)],
+           error_counts(decoder))
+
+    # Beats of a short job are marked, and whether the job stays open after each
+    expect(not stream.short_job(SMALL), "an entry with no puncturing is short")
+    code = CODES[0]
+    short = dict(SMALL, codewords=2, shorten_base=code["k"] - 97, shorten_extra=0,
+                 puncture_base=code["n"] - code["k"] - 97)
+    expect(stream.short_job(short) and not stream.short_job(dict(short, puncture_base=1)), "short entry")
+    job = stream.make_job(5, short, seed=262, ebn0_db=8.0)
+    decoder, _ = run_stream({5: short}, stream.stray_beats(1, job=5) + job.beats)
+    framing = [(beat.short_job, beat.open_after) for beat in decoder.beat_framing]
+    expect(framing == [(False, False)] + [(True, True)] * (len(job.beats) - 1) + [(True, False)], framing)
+
+
 @check
 def stream_criterion_fail():
     # Weak zeros around one strong 1, which a single iteration cannot settle
