@@ -93,6 +93,21 @@ module lsd_ldpc_apb_master (
     transfer(address, 1'b0, 32'h0, 4'b0000, data, error);
   endtask
 
+  // A write whose access phase is placed in cycle access, out of reset. It must be called by
+  // cycle access - 2, because the setup phase starts a skew after the edge that opens
+  // access - 1. A wait state moves the access phase on, which the caller sees in access_cycle.
+  task automatic write_at(input logic [11:0] address, input logic [31:0] data,
+                          input longint access, output logic error);
+    logic [31:0] unused_data;
+    if (!rst_n || longint'(cycle) > access - 2)
+      $fatal(1, "%m: an access phase in cycle %0d cannot be placed from cycle %0d", access, cycle);
+    while (longint'(cycle) < access - 2) begin
+      @(posedge clk);
+      #100ps;
+    end
+    transfer(address, 1'b1, data, 4'b1111, unused_data, error);
+  endtask
+
   // Protocol
   logic transfer_open;
   logic [19:0] request;

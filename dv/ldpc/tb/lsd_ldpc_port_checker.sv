@@ -20,9 +20,10 @@ module lsd_ldpc_port_checker #(
     input logic        m_axis_bits_tlast,
     input logic [23:0] m_axis_bits_tuser,
     input logic        irq,
-    // Items the presented input beat completes, from the testbench: count in bits 1:0, then
-    // {marker, job} of each
-    input logic [11:0] input_side
+    // The presented input beat, from the testbench: the items it completes (count in bits 1:0,
+    // then {marker, job} of each), bit 17 set when it belongs to a job whose beats are taken one
+    // at a time and bit 18 when that job is still open after it
+    input logic [18:0] input_side
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -46,8 +47,23 @@ module lsd_ldpc_port_checker #(
   localparam int LowLimit = CIn + CopyCycles + CopyMargin;
   localparam logic [11:0] RegCtrl = 12'h004;
 
-  // Items taken at the input and not yet left, in order, as {marker, job}
+  // Items waiting for their slots. Slots are claimed in rotation and freed when their item's
+  // last beat is taken, so an item with Slots or more items ahead of it that have not left has
+  // no slot yet. Every beat is decided three cycles after its handshake, and the items it
+  // completes count as waiting from the cycle after that. With WaitLimit or more waiting, the
+  // input takes no beat.
+  localparam int DecideCycles = 3;
+  localparam int WaitLimit = 6;
+
+  // Items taken at the input and not yet left, in order, as {marker, job}, and the cycle of the
+  // handshake that completed each
   logic [4:0] in_flight[$];
+  longint in_flight_taken[$];
+
+  // Last beat of a job whose beats are taken one at a time, which holds the next beat for
+  // DecideCycles cycles
+  longint short_taken;
+  bit short_open;
   int held_codewords;
   int low_cycles;
   int errors = 0;
@@ -67,6 +83,15 @@ module lsd_ldpc_port_checker #(
           refused_beats,
           first_refused
       );
+  endfunction
+
+  function automatic int waiting_items(input bit codewords_only);
+    int count = 0;
+    for (int i = Slots; i < in_flight.size(); i++) begin
+      if (codewords_only && in_flight[i][4]) continue;
+      if (in_flight_taken[i] + longint'(DecideCycles) < cycle) count++;
+    end
+    return count;
   endfunction
 
   function automatic void error(input string message);
@@ -94,6 +119,9 @@ module lsd_ldpc_port_checker #(
       cycle = rst_n ? cycle + 1 : -1;
       if (!rst_n) begin
         in_flight.delete();
+        in_flight_taken.delete();
+        short_taken = -1;
+        short_open = 0;
         held_codewords = 0;
         low_cycles = 0;
         after_reset = 1;
@@ -107,9 +135,11 @@ module lsd_ldpc_port_checker #(
 
         // Input buffer: a refused beat is flagged when fewer than six items and fewer than two
         // codewords are held (taken from the input, last beat not yet output), except in cycle 0
-        // after reset and in the cycle after FLUSH. With more held, six items may wait
-        // for their slots or two codewords fill both buffer halves, which the checker cannot see.
-        if (s_axis_llr_tvalid && !s_axis_llr_tready && !after_reset && !after_flush) begin
+        // after reset, in the cycle after FLUSH and while a beat of a job of short codewords is
+        // decided (three cycles). With more held, six items may wait for their slots or two codewords fill both
+        // buffer halves, which the checker cannot see.
+        if (s_axis_llr_tvalid && !s_axis_llr_tready && !after_reset && !after_flush
+            && !(short_taken >= 0 && cycle <= short_taken + longint'(DecideCycles))) begin
           if (in_flight.size() < 6 && held_codewords < 2) begin
             refused_beats++;
             if (refused_beats == 1) first_refused = cycle;
@@ -137,12 +167,30 @@ module lsd_ldpc_port_checker #(
 
         // Items completed at the input, except beats dropped after a flush
         if (s_axis_llr_tvalid && s_axis_llr_tready) begin
+          int waiting;
+          int waiting_codewords;
+
+          // Beats the input must not take. Codewords without a slot sit in the buffer halves.
+          waiting = waiting_items(0);
+          waiting_codewords = waiting_items(1);
+          if (waiting >= WaitLimit)
+            error($sformatf("input beat taken with %0d items waiting for their slots", waiting));
+          if (waiting_codewords >= 2)
+            error("input beat taken while both buffer halves hold codewords without a slot");
+          if (short_open && cycle <= short_taken + longint'(DecideCycles))
+            error($sformatf(
+                  "input beat taken %0d cycles after a beat of its job of short codewords",
+                  cycle - short_taken));
+          short_taken = input_side[17] ? cycle : short_taken;
+          short_open  = input_side[17] && input_side[18];
+
           if (s_axis_llr_tuser[4]) dropping = 0;
           if (!dropping) begin
             for (int i = 0; i < int'(input_side[1:0]); i++) begin
               logic [4:0] item;
               item = input_side[2+5*i+:5];
               in_flight.push_back(item);
+              in_flight_taken.push_back(cycle);
               if (!item[4]) held_codewords++;
             end
           end
@@ -160,6 +208,7 @@ module lsd_ldpc_port_checker #(
         else if (output_taken && m_axis_bits_tlast) begin
           logic [4:0] item;
           item = in_flight.pop_front();
+          void'(in_flight_taken.pop_front());
           if (m_axis_bits_tuser[3:0] != item[3:0])
             error($sformatf(
                   "item of job %0d left where job %0d was next", m_axis_bits_tuser[3:0], item[3:0]
@@ -178,10 +227,14 @@ module lsd_ldpc_port_checker #(
         if (flush_request) begin
           bit keep;
           keep = packet_open || (m_axis_bits_tvalid && !(output_taken && m_axis_bits_tlast));
-          while (in_flight.size() > (keep ? 1 : 0)) void'(in_flight.pop_back());
+          while (in_flight.size() > (keep ? 1 : 0)) begin
+            void'(in_flight.pop_back());
+            void'(in_flight_taken.pop_back());
+          end
           held_codewords = (in_flight.size() == 1 && !in_flight[0][4]) ? 1 : 0;
           after_flush = 1;
           dropping = 1;
+          short_open = 0;
         end
       end
     end

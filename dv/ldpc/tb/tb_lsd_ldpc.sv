@@ -32,6 +32,7 @@ module tb_lsd_ldpc #(
   localparam int EndNone = 0;
   localparam int EndFlush = 1;
   localparam int EndReset = 2;
+  localparam int EndFlushAt = 3;
   localparam int TriggerOutputBeats = 0;
   localparam int TriggerInputBeats = 1;
   localparam int TriggerCycles = 2;
@@ -127,8 +128,8 @@ module tb_lsd_ldpc #(
   logic m_axis_bits_tlast;
   logic [23:0] m_axis_bits_tuser;
   logic irq;
-  // Items completed by the presented input beat, for the port checker
-  logic [11:0] llr_side;
+  // Items and framing of the presented input beat, for the port checker
+  logic [18:0] llr_side;
 
   // A netlist has its parameters built in
   lsd_ldpc_top
@@ -183,7 +184,7 @@ module tb_lsd_ldpc #(
       .DATA_W(256),
       .USER_W(5),
       .SEED_SALT(1),
-      .SIDE_W(12)
+      .SIDE_W(19)
   ) llr_source (
       .clk(clk),
       .rst_n(rst_n),
@@ -216,6 +217,7 @@ module tb_lsd_ldpc #(
   string test_name = "";
   int unsigned seed = 1;
   bit random_ready = 0;
+  bit show_cycles = 0;
   int ready_percent = 50;
   int gap_percent = 0;
   longint timeout = 400000;
@@ -409,9 +411,27 @@ module tb_lsd_ldpc #(
       beat = beat_base + item.last_input_beat;
       if (beat >= llr_source.beats()) $fatal(1, "tb_lsd_ldpc: %s names beat %0d", path, beat);
       count = int'(llr_source.beat_side[beat][1:0]);
-      if (count == 2) $fatal(1, "tb_lsd_ldpc: beat %0d completes more than two items", beat);
+      if (count == 3) $fatal(1, "tb_lsd_ldpc: beat %0d completes more than three items", beat);
       llr_source.beat_side[beat][1:0] = 2'(count + 1);
       llr_source.beat_side[beat][2+5*count+:5] = {item.marker, 4'(item.job)};
+    end
+    $fclose(fd);
+  endtask
+
+  // Beats of jobs whose beats are taken one at a time, and whether the job stays open after each
+  task automatic read_short_beats(input string path, input int beat_base);
+    int fd;
+    int beat;
+    int open_after;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "tb_lsd_ldpc: cannot open %s", path);
+    while ($fscanf(
+        fd, "%d %d\n", beat, open_after
+    ) == 2) begin
+      if (beat_base + beat >= llr_source.beats())
+        $fatal(1, "tb_lsd_ldpc: %s names beat %0d", path, beat);
+      llr_source.beat_side[beat_base+beat][17] = 1'b1;
+      llr_source.beat_side[beat_base+beat][18] = open_after != 0;
     end
     $fclose(fd);
   endtask
@@ -557,6 +577,19 @@ module tb_lsd_ldpc #(
     end
   endtask
 
+  // Handshake cycles of the segment's input beats and of the last beat of each item
+  task automatic print_cycles(input int in_base, input int out_base);
+    for (int beat = 0; beat < segment.input_beats; beat++)
+      $display("tb_lsd_ldpc: segment %0d input beat %0d offered in cycle %0d taken in cycle %0d",
+               segment_number, beat, llr_source.present_cycle[in_base+beat],
+               llr_source.handshake_cycle[in_base+beat]);
+    foreach (items[i])
+      $display("tb_lsd_ldpc: segment %0d item %0d (%s of job %0d, input beat %0d) left in cycle %0d",
+               segment_number, i, items[i].marker ? "marker" : "codeword", items[i].job,
+               items[i].last_input_beat,
+               bits_sink.handshake_cycle[out_base+items[i].first_beat+items[i].beats-1]);
+  endtask
+
   // Steady-state rate over the codewords from measure_from on, and the acceptance of paced beats
   task automatic check_throughput(input int in_base, input int out_base);
     int measure_from = setting("measure_from", 0);
@@ -655,6 +688,7 @@ module tb_lsd_ldpc #(
           segment.input_beats
       );
     read_items({folder, "/items.txt"}, beat_base);
+    read_short_beats({folder, "/short_beats.txt"}, beat_base);
     if (expected_data.size() != segment.output_beats || items.size() != segment.items)
       $fatal(1, "tb_lsd_ldpc: %s does not add up", folder);
 
@@ -667,6 +701,8 @@ module tb_lsd_ldpc #(
       logic error;
       logic [31:0] enable;
       if (rst_n) $fatal(1, "tb_lsd_ldpc: segment %0d starts at reset out of reset", number);
+      if (segment.end_kind == EndFlushAt)
+        $fatal(1, "tb_lsd_ldpc: segment %0d starts at reset and ends in a timed flush", number);
       case (segment.at_reset)
         AtResetCycle0: begin
           llr_source.reset_offer = llr_source.OfferCycle0;
@@ -720,9 +756,10 @@ module tb_lsd_ldpc #(
         write_register(RegIrqEnable, 32'hF);
       end
       if (segment.program_table) program_table();
-      fork
-        llr_source.send_range(beat_base, segment.input_beats);
-      join_none
+      if (segment.end_kind != EndFlushAt)
+        fork
+          llr_source.send_range(beat_base, segment.input_beats);
+        join_none
     end
 
     case (segment.end_kind)
@@ -738,6 +775,7 @@ module tb_lsd_ldpc #(
         totals.irq_status |= segment.irq_status;
         if (!random_ready) check_latency(in_base, out_base);
         check_throughput(in_base, out_base);
+        if (show_cycles) print_cycles(in_base, out_base);
       end
 
       EndFlush: begin
@@ -789,23 +827,7 @@ module tb_lsd_ldpc #(
         if (bits_sink.received() > out_base && !bits_sink.beat_last[bits_sink.received()-1])
           fail("the output stopped inside an item after the flush");
         if (strict && !in_progress) fail("no item was presented when the flush was requested");
-        for (int i = 0; i < complete_items && i < items.size(); i++) begin
-          int first = out_base + items[i].first_beat;
-          int last = first + items[i].beats - 1;
-          bit flushed = bits_sink.beat_user[last][UserFlushed];
-          if (bits_sink.present_cycle[first] > flush_cycle + 1)
-            fail($sformatf(
-                 "item=%0d first presented in cycle %0d after the flush in cycle %0d",
-                 i,
-                 bits_sink.present_cycle[first],
-                 flush_cycle
-                 ));
-          if (bits_sink.present_cycle[last] > flush_cycle + 1 && !flushed)
-            fail($sformatf(
-                 "item=%0d was still being sent after the flush but ends without flushed", i));
-          if (flushed && bits_sink.handshake_cycle[last] <= flush_cycle)
-            fail($sformatf("item=%0d ended before the flush but has flushed set", i));
-        end
+        check_flushed_items(out_base, flush_cycle, complete_items);
         // A stalled last beat may not change, so it goes out with flushed clear
         if (strict && in_progress && !flushed_seen && !expected_last[segment.trigger_value])
           fail($sformatf(
@@ -819,6 +841,30 @@ module tb_lsd_ldpc #(
           $display("tb_lsd_ldpc: flush in cycle %0d, %0d of %0d items left, none flushed",
                    flush_cycle, complete_items, segment.items);
         expect_register("STATUS after the flush", RegStatus, 32'h0);
+      end
+
+      EndFlushAt: begin
+        flush_after_last_beat(beat_base, in_base, flush_cycle);
+        wait_cycles(segment.hold);
+        wait_quiet(300);
+        compare_beats(out_base, bits_sink.received() - out_base, 1, complete_items, flushed_seen);
+        if (bits_sink.received() > out_base && !bits_sink.beat_last[bits_sink.received()-1])
+          fail("the output stopped inside an item after the flush");
+        check_flushed_items(out_base, flush_cycle, complete_items);
+        add_received(out_base, complete_items, 1);
+        codewords_checked += longint'(complete_items);
+
+        // Error counts by the rule of the flush, from the generator
+        totals.framing += longint'(segment.framing);
+        totals.config_errors += longint'(segment.config_errors);
+        totals.irq_status |= segment.irq_status;
+        $display(
+            "tb_lsd_ldpc: flush %0d cycles after the last beat, in cycle %0d, %0d of %0d items left, %0d framing and %0d configuration errors expected",
+            segment.trigger_value, flush_cycle, complete_items, segment.items, segment.framing,
+            segment.config_errors);
+        write_register(RegCtrl, 32'h0);
+        expect_register("STATUS after the flush", RegStatus, 32'h0);
+        check_and_clear_counts("after the flush");
       end
 
       EndReset: begin
@@ -836,6 +882,93 @@ module tb_lsd_ldpc #(
 
       default: $fatal(1, "tb_lsd_ldpc: segment %0d ends with kind %0d", number, segment.end_kind);
     endcase
+  endtask
+
+  // Items that left around a flush: none first presented after it takes effect, and one still
+  // being sent then ends with flushed
+  task automatic check_flushed_items(input int out_base, input longint flush_cycle,
+                                     input int complete_items);
+    for (int i = 0; i < complete_items && i < items.size(); i++) begin
+      int first = out_base + items[i].first_beat;
+      int last = first + items[i].beats - 1;
+      bit flushed = bits_sink.beat_user[last][UserFlushed];
+      if (bits_sink.present_cycle[first] > flush_cycle + 1)
+        fail($sformatf(
+             "item=%0d first presented in cycle %0d after the flush in cycle %0d",
+             i,
+             bits_sink.present_cycle[first],
+             flush_cycle
+             ));
+      if (bits_sink.present_cycle[last] > flush_cycle + 1 && !flushed)
+        fail($sformatf("item=%0d was still being sent after the flush but ends without flushed", i));
+      if (flushed && bits_sink.handshake_cycle[last] <= flush_cycle)
+        fail($sformatf("item=%0d ended before the flush but has flushed set", i));
+    end
+  endtask
+
+  // FLUSH with its access phase trigger_value cycles after the handshake of the segment's last
+  // beat. The beats are offered back to back from a known cycle, and nothing in the input rules
+  // lets one of them wait, so the write is placed before that handshake is seen. Gaps and pace
+  // are off for these beats.
+  task automatic flush_after_last_beat(input int beat_base, input int in_base,
+                                       output longint flush_cycle);
+    longint first_cycle;
+    int offset;
+    int gaps;
+    int pace;
+    logic error;
+    offset = segment.input_beats - 1 + segment.trigger_value;
+    gaps = llr_source.gap_percent;
+    pace = llr_source.pace;
+    llr_source.gap_percent = 0;
+    llr_source.pace = 0;
+    @(posedge clk);
+    #200ps;
+    first_cycle = longint'(cycle) + 2;
+    flush_cycle = first_cycle + longint'(offset);
+    fork
+      begin
+        @(posedge clk);
+        llr_source.send_range(beat_base, segment.input_beats);
+      end
+      apb.write_at(RegCtrl, 32'h1, flush_cycle, error);
+    join
+    llr_source.gap_percent = gaps;
+    llr_source.pace = pace;
+    if (error) fail("pslverr on the write of FLUSH");
+    if (apb.access_cycle != flush_cycle)
+      fail($sformatf("FLUSH access phase in cycle %0d, placed in cycle %0d", apb.access_cycle,
+                     flush_cycle));
+    for (int beat = 0; beat < segment.input_beats; beat++) begin
+      if (llr_source.handshake_cycle[in_base+beat] != first_cycle + longint'(beat)) begin
+        fail($sformatf(
+             "input beat=%0d offered back to back from cycle %0d was taken in cycle %0d, expected %0d",
+             beat,
+             first_cycle,
+             llr_source.handshake_cycle[in_base+beat],
+             first_cycle + longint'(beat)
+             ));
+        break;
+      end
+    end
+  endtask
+
+  // Counters, IRQ_STATUS and irq against the totals, then all cleared
+  task automatic check_and_clear_counts(input string when);
+    expect_register({"COUNT_CODEWORDS ", when}, RegCountCodewords, 32'(totals.codewords));
+    expect_register({"COUNT_CRITERION_FAIL ", when}, RegCountCriterionFail,
+                    32'(totals.criterion_fail));
+    expect_register({"COUNT_FRAMING ", when}, RegCountFraming, 32'(totals.framing));
+    expect_register({"COUNT_CONFIG ", when}, RegCountConfig, 32'(totals.config_errors));
+    expect_register({"IRQ_STATUS ", when}, RegIrqStatus, 32'(totals.irq_status));
+    if (irq !== (totals.irq_status != 0))
+      fail($sformatf("irq %s expected=%0d got=%0d", when, totals.irq_status != 0, irq));
+    write_register(RegIrqStatus, 32'hF);
+    write_register(RegCountCodewords, 32'h0);
+    write_register(RegCountCriterionFail, 32'h0);
+    write_register(RegCountFraming, 32'h0);
+    write_register(RegCountConfig, 32'h0);
+    totals = '{0, 0, 0, 0, 0};
   endtask
 
   task automatic wait_for_trigger(input int in_base, input int out_base);
@@ -893,6 +1026,7 @@ module tb_lsd_ldpc #(
     void'($value$plusargs("timeout=%d", timeout));
     void'($value$plusargs("gaps=%d", gap_percent));
     void'($value$plusargs("ready_percent=%d", ready_percent));
+    show_cycles = $test$plusargs("show_cycles");
     if ($value$plusargs("tready=%s", mode)) begin
       if (mode == "random") random_ready = 1;
       else if (mode != "high")

@@ -34,7 +34,7 @@ C_OUT = 4
 COPY = 24
 START = 1
 
-END_KINDS = {"none": 0, "flush": 1, "reset": 2}
+END_KINDS = {"none": 0, "flush": 1, "reset": 2, "flush_at": 3}
 # How a segment that starts at reset offers its first beat and APB write (true is cycle1)
 AT_RESET = {"cycle1": 1, "cycle0": 2, "in_reset": 3}
 TRIGGERS = {"output_beats": 0, "input_beats": 1, "cycles": 2}
@@ -142,9 +142,14 @@ def entry_of(description):
 
 
 def job_beats(job, rng, seed):
-    """Beats of one job of the case, with its framing edits."""
-    entry = entry_of(job["entry"])
+    """Beats of one job of the case, with its framing edits. A job that is only a run of beats
+    outside a job has no entry."""
     index = job.get("job", 0)
+    if "stray" in job:
+        beats = stream.stray_beats(job["stray"], job=index, seed=seed)
+        beats[-1].last = job.get("tlast", False)
+        return None, beats
+    entry = entry_of(job["entry"])
     if stream.refused(entry):
         count = job.get("beats", 3)
         beats = stream.stray_beats(count, job=index, seed=seed)
@@ -213,17 +218,58 @@ def check_expectations(job, items, number):
 
 # Case
 
-def build_segment(folder, description, seed, t_max):
+def template_jobs(description, templates):
+    """Jobs named by letters of the case's templates: a mix drawn at random on its own seed, then
+    an order as written."""
+    letters = ""
+    if "mix" in description:
+        mix = description["mix"]
+        rng = np.random.default_rng(mix.get("seed", 1))
+        letters = "".join(rng.choice(list(mix["from"]), mix["count"]))
+    letters += description.get("order", "")
+    unknown = set(letters) - set(templates)
+    if unknown:
+        fail(f"no job template for {sorted(unknown)}")
+    return [dict(templates[letter]) for letter in letters]
+
+
+def expand_segments(segments):
+    """One segment for each delay of a flush_at end that lists several."""
+    expanded = []
+    for segment in segments:
+        end = segment.get("end", {})
+        if end.get("kind") == "flush_at" and "delays" in end:
+            for delay in end["delays"]:
+                fields = {name: value for name, value in end.items() if name != "delays"}
+                expanded.append(dict(segment, end=dict(fields, delay=delay)))
+        else:
+            expanded.append(segment)
+    return expanded
+
+
+def counts_by_flush(decoder, last_beat, delay):
+    """Framing and configuration counts made by the access phase of a FLUSH that falls delay
+    cycles after the handshake of last_beat, when every beat is taken in consecutive cycles. A
+    count in a later cycle is dropped (interface document, Flush)."""
+    made = {"framing": 0, "config": 0}
+    for error in decoder.error_counts:
+        if error.beat + error.cycles <= last_beat + delay:
+            made[error.counter] += 1
+    return made
+
+
+def build_segment(folder, description, seed, t_max, templates):
     rng = np.random.default_rng(seed)
     entries = {}
     beats = []
-    jobs = description.get("jobs", [])
+    jobs = template_jobs(description, templates) + description.get("jobs", [])
     for number, job in enumerate(jobs):
         entry, job_beat_list = job_beats(job, rng, job.get("llr_seed", seed * 1000 + number))
         index = job.get("job", 0)
-        if index in entries and entries[index] != entry:
-            fail(f"job {number} gives entry {index} a second set of fields")
-        entries[index] = entry
+        if entry is not None:
+            if index in entries and entries[index] != entry:
+                fail(f"job {number} gives entry {index} a second set of fields")
+            entries[index] = entry
         beats += job_beat_list
     for index, fields in description.get("extra_entries", {}).items():
         entries[int(index)] = entry_of(fields)
@@ -236,6 +282,12 @@ def build_segment(folder, description, seed, t_max):
         check_expectations(job, items, number)
     stream.write_case(folder, entries if program else {}, beats, items, decoder.counters,
                       decoder.irq_status)
+
+    # Beats of jobs whose beats are taken one at a time, and whether the job is still open
+    with open(folder / "short_beats.txt", "w") as out:
+        for number, framing in enumerate(decoder.beat_framing):
+            if framing.short_job:
+                out.write(f"{number} {int(framing.open_after)}\n")
 
     bounds = latency_bounds(items, t_max)
     output_beats = 0
@@ -261,6 +313,19 @@ def build_segment(folder, description, seed, t_max):
         first = sum(len(item.beats()) for item in items[:end["at_item"]])
         value = first + end.get("at_beat", 0)
     counters = decoder.counters
+    irq_status = decoder.irq_status
+    if kind == "flush_at":
+        if description.get("at_reset"):
+            fail("a segment that ends in flush_at cannot start at reset")
+        # Counts by the rule of the flush, and only their interrupt bits, since the items that
+        # leave before the flush depend on timing
+        if "delay" not in end or not beats:
+            fail("a flush_at end needs a delay and at least one beat")
+        value = end["delay"]
+        made = counts_by_flush(decoder, len(beats) - 1, value)
+        counters = dict(counters, framing=made["framing"], config=made["config"])
+        irq_status = ((stream.IRQ_FRAMING if made["framing"] else 0)
+                      | (stream.IRQ_CONFIG if made["config"] else 0))
     at_reset = description.get("at_reset", False)
     if at_reset is True:
         at_reset = "cycle1"
@@ -276,7 +341,7 @@ def build_segment(folder, description, seed, t_max):
                   int(end.get("expect_full", False)), end.get("hold", 4), len(beats),
                   output_beats, len(items), counters["codewords"],
                   counters["criterion_fail"], counters["framing"], counters["config"],
-                  decoder.irq_status, release["beat_taken"], release["access_done"],
+                  irq_status, release["beat_taken"], release["access_done"],
                   int(release["access_error"])]
         out.write(" ".join(str(field) for field in fields) + "\n")
     return items
@@ -291,14 +356,15 @@ def main():
 
     description = json.loads(pathlib.Path(args.case).read_text())
     seed = description.get("seed", 1)
-    segments = description.get("segments") or [description]
+    segments = expand_segments(description.get("segments") or [description])
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     t_max = load_t_max(args.t_max_cache)
 
     first_items = None
     for number, segment in enumerate(segments):
-        items = build_segment(out / f"segment{number}", segment, seed + 97 * number, t_max)
+        items = build_segment(out / f"segment{number}", segment, seed + 97 * number, t_max,
+                              description.get("templates", {}))
         first_items = first_items or items
 
     # Settings of the whole case, one "name value" a line. With a paced input, the beats are
