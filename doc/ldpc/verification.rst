@@ -23,6 +23,29 @@ top level           whole jobs from APB to ``m_axis_bits`` with one and two core
 chained             the detector's top level, a deparser in the testbench and the decoder
 ==================  ===========================================================================
 
+The top-level tests and their cases are listed in ``dv/ldpc/top/test.mk``. Besides the bit
+stream, the port checker holds the input to the rules of the interface document that the model's
+items decide, and these tests aim at them:
+
+=====================================  ======================================================
+test                                   what it drives and checks
+=====================================  ======================================================
+``ldpc_top_queue_wait``                eight set orders of one-beat jobs (an accepted entry
+                                       with and without tlast, a refused entry, an entry of
+                                       two codewords cut after one) with two cores, so that a
+                                       beat adds up to three items while the first codewords
+                                       decode, with no beat taken while six items wait for
+                                       their slots and every codeword ready within C_in
+``ldpc_top_queue_wait_mix``            500 such jobs in random order on fixed seeds
+``ldpc_top_queue_wait_random_tready``  the same jobs under random tready
+``ldpc_top_one_core_queue_wait``       the same jobs with one core
+``ldpc_top_flush_errors``              FLUSH 0 to 8 cycles after the beat that reveals each
+                                       error of the interface (ten framings of them), with
+                                       COUNT_FRAMING, COUNT_CONFIG and IRQ_STATUS read after
+                                       every flush and compared with the counts made by its
+                                       access phase
+=====================================  ======================================================
+
 Coverage
 --------
 

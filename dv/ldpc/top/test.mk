@@ -137,3 +137,14 @@ $(eval $(call ldpc_top_test,ldpc_top_repeat_rows,ldpc_top_repeat_rows,1,+tready=
 
 # Markers fill the item queue while every slot decodes, so the beat being decided waits for room
 $(eval $(call ldpc_top_test,ldpc_top_queue_full,ldpc_top_queue_full,1,+tready=high))
+
+# One-beat jobs whose beats each add up to three items, in set orders and in random mixes, with
+# no beat taken while six items wait for their slots and every codeword ready within C_in
+$(eval $(call ldpc_top_test,ldpc_top_queue_wait,ldpc_top_queue_wait,1,+tready=high))
+$(eval $(call ldpc_top_test,ldpc_top_queue_wait_mix,ldpc_top_queue_wait_mix,1,+tready=high))
+$(eval $(call ldpc_top_test,ldpc_top_queue_wait_random_tready,ldpc_top_queue_wait_mix,9,+tready=random))
+$(eval $(call ldpc_top_test,ldpc_top_one_core_queue_wait,ldpc_top_queue_wait_mix,1,+tready=high,LDPC_TOP_CORES=1))
+
+# FLUSH placed 0 to 8 cycles after the beat that reveals each kind of framing or configuration
+# error, with the counters and IRQ_STATUS read after each
+$(eval $(call ldpc_top_test,ldpc_top_flush_errors,ldpc_top_flush_errors,1,+tready=high))
