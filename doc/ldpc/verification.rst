@@ -40,10 +40,11 @@ test                                   what it drives and checks
 ``ldpc_top_queue_wait_random_tready``  the same jobs under random tready
 ``ldpc_top_one_core_queue_wait``       the same jobs with one core
 ``ldpc_top_flush_errors``              FLUSH 0 to 8 cycles after the beat that reveals each
-                                       error of the interface (ten framings of them), with
-                                       COUNT_FRAMING, COUNT_CONFIG and IRQ_STATUS read after
-                                       every flush and compared with the counts made by its
-                                       access phase
+                                       error of the interface, in eleven streams that include
+                                       two errors on one beat and a count moved to the next
+                                       cycle, with COUNT_FRAMING, COUNT_CONFIG and IRQ_STATUS
+                                       read after every flush and compared with the counts
+                                       made by its access phase
 =====================================  ======================================================
 
 Coverage

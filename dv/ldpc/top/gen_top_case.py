@@ -249,11 +249,16 @@ def expand_segments(segments):
 
 def counts_by_flush(decoder, last_beat, delay):
     """Framing and configuration counts made by the access phase of a FLUSH that falls delay
-    cycles after the handshake of last_beat, when every beat is taken in consecutive cycles. A
-    count in a later cycle is dropped (interface document, Flush)."""
+    cycles after the handshake of last_beat, when every beat is taken in consecutive cycles, so
+    that beat numbers count cycles. A counter makes one count a cycle in the order of the beats,
+    a count whose cycle is taken moves to the next, and a count after the access phase is
+    dropped (interface document, Errors and Flush)."""
     made = {"framing": 0, "config": 0}
+    busy = {"framing": -1, "config": -1}
     for error in decoder.error_counts:
-        if error.beat + error.cycles <= last_beat + delay:
+        cycle = max(error.beat + error.cycles, busy[error.counter] + 1)
+        busy[error.counter] = cycle
+        if cycle <= last_beat + delay:
             made[error.counter] += 1
     return made
 
