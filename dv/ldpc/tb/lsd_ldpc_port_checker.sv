@@ -49,9 +49,8 @@ module lsd_ldpc_port_checker #(
 
   // Items waiting for their slots. Slots are claimed in rotation and freed when their item's
   // last beat is taken, so an item with Slots or more items ahead of it that have not left has
-  // no slot yet. Every beat is decided three cycles after its handshake, and the items it
-  // completes count as waiting from the cycle after that. With WaitLimit or more waiting, the
-  // input takes no beat.
+  // no slot yet. It waits from the handshake of the beat that completes it, and with WaitLimit or
+  // more waiting the input takes no beat. A beat is decided three cycles after its handshake.
   localparam int DecideCycles = 3;
   localparam int WaitLimit = 6;
 
@@ -89,7 +88,7 @@ module lsd_ldpc_port_checker #(
     int count = 0;
     for (int i = Slots; i < in_flight.size(); i++) begin
       if (codewords_only && in_flight[i][4]) continue;
-      if (in_flight_taken[i] + longint'(DecideCycles) < cycle) count++;
+      if (in_flight_taken[i] < cycle) count++;
     end
     return count;
   endfunction
