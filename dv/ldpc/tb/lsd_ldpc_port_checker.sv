@@ -68,6 +68,7 @@ module lsd_ldpc_port_checker #(
   int errors = 0;
   bit after_reset;
   bit after_flush;
+  bit flush_drop;
   bit dropping;
   bit packet_open;
 
@@ -125,6 +126,7 @@ module lsd_ldpc_port_checker #(
         low_cycles = 0;
         after_reset = 1;
         after_flush = 0;
+        flush_drop = 0;
         dropping = 0;
         packet_open = 0;
       end else begin
@@ -200,6 +202,19 @@ module lsd_ldpc_port_checker #(
               "%0d codewords held, more than %0d slots and two buffer halves", held_codewords, Slots
               ));
 
+        // FLUSH takes effect in the cycle after its access phase and keeps only an item whose
+        // output has started or whose first beat is presented in that cycle
+        if (flush_drop) begin
+          bit keep;
+          keep = packet_open || m_axis_bits_tvalid;
+          while (in_flight.size() > (keep ? 1 : 0)) begin
+            void'(in_flight.pop_back());
+            void'(in_flight_taken.pop_back());
+          end
+          held_codewords = (in_flight.size() == 1 && !in_flight[0][4]) ? 1 : 0;
+          flush_drop = 0;
+        end
+
         // Output order: each item of the input's order, its job and kind
         output_taken = m_axis_bits_tvalid && m_axis_bits_tready;
         if (m_axis_bits_tvalid && in_flight.size() == 0)
@@ -222,15 +237,8 @@ module lsd_ldpc_port_checker #(
         end
         if (output_taken) packet_open = !m_axis_bits_tlast;
 
-        // FLUSH keeps only an item whose output has started
         if (flush_request) begin
-          bit keep;
-          keep = packet_open || (m_axis_bits_tvalid && !(output_taken && m_axis_bits_tlast));
-          while (in_flight.size() > (keep ? 1 : 0)) begin
-            void'(in_flight.pop_back());
-            void'(in_flight_taken.pop_back());
-          end
-          held_codewords = (in_flight.size() == 1 && !in_flight[0][4]) ? 1 : 0;
+          flush_drop = 1;
           after_flush = 1;
           dropping = 1;
           short_open = 0;
