@@ -23,9 +23,9 @@ top level           whole jobs from APB to ``m_axis_bits`` with one and two core
 chained             the detector's top level, a deparser in the testbench and the decoder
 ==================  ===========================================================================
 
-The top-level tests and their cases are listed in ``dv/ldpc/top/test.mk``. Besides the bit
-stream, the port checker holds the input to the rules of the interface document that the model's
-items decide, and these tests aim at them:
+The top-level tests and their cases are listed in ``dv/ldpc/top/test.mk``. The tests below aim
+at rules of the input that depend on the items each beat completes, which the port checker takes
+from the model, and at the error counts that a FLUSH keeps:
 
 =====================================  ======================================================
 test                                   what it drives and checks
@@ -36,9 +36,10 @@ test                                   what it drives and checks
                                        beat adds up to three items while the first codewords
                                        decode, with no beat taken while six items wait for
                                        their slots and every codeword ready within C_in
-``ldpc_top_queue_wait_mix``            500 such jobs in random order on fixed seeds
-``ldpc_top_queue_wait_random_tready``  the same jobs under random tready
-``ldpc_top_one_core_queue_wait``       the same jobs with one core
+``ldpc_top_queue_wait_mix``            runs of 200, 200 and 100 such jobs drawn at random on
+                                       fixed seeds
+``ldpc_top_queue_wait_random_tready``  the same runs under random tready
+``ldpc_top_one_core_queue_wait``       the same runs with one core
 ``ldpc_top_flush_errors``              FLUSH 0 to 8 cycles after the beat that reveals each
                                        error of the interface, in eleven streams that include
                                        two errors on one beat and a count moved to the next
