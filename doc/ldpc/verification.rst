@@ -23,6 +23,31 @@ top level           whole jobs from APB to ``m_axis_bits`` with one and two core
 chained             the detector's top level, a deparser in the testbench and the decoder
 ==================  ===========================================================================
 
+The top-level tests and their cases are listed in ``dv/ldpc/top/test.mk``. The tests below aim
+at rules of the input that depend on the items each beat completes, which the port checker takes
+from the model, and at the error counts that a FLUSH keeps:
+
+=====================================  ======================================================
+test                                   what it drives and checks
+=====================================  ======================================================
+``ldpc_top_queue_wait``                eight set orders of one-beat jobs (an accepted entry
+                                       with and without tlast, a refused entry, an entry of
+                                       two codewords cut after one) with two cores, so that a
+                                       beat adds up to three items while the first codewords
+                                       decode, with no beat taken while six items wait for
+                                       their slots and every codeword ready within C_in
+``ldpc_top_queue_wait_mix``            runs of 200, 200 and 100 such jobs drawn at random on
+                                       fixed seeds
+``ldpc_top_queue_wait_random_tready``  the same runs under random tready
+``ldpc_top_one_core_queue_wait``       the same runs with one core
+``ldpc_top_flush_errors``              FLUSH 0 to 8 cycles after the beat that reveals each
+                                       error of the interface, in eleven streams that include
+                                       two errors on one beat and a count moved to the next
+                                       cycle, with COUNT_FRAMING, COUNT_CONFIG and IRQ_STATUS
+                                       read after every flush and compared with the counts
+                                       made by its access phase
+=====================================  ======================================================
+
 Coverage
 --------
 
