@@ -115,8 +115,8 @@ marker waits from that handshake until its slot is claimed, and a FLUSH drops ev
 A beat taken is decided three cycles after its handshake and never waits for room in the queue. In
 a job whose entry has a shortening of at least k - 97 and a puncturing of at least n - k - 97, in
 which a codeword can take three beats or fewer, the input also takes one beat at a time and holds
-tready low while the previous beat is still in its three-stage beat pipeline. Otherwise a beat is
-taken in every cycle.
+tready low while a beat of that job, its last included, is still in its three-stage beat pipeline.
+So the hold also delays the first beat of the next job. Otherwise a beat is taken in every cycle.
 
 Output stream
 -------------
@@ -298,10 +298,9 @@ access phase or the cycle after it (the only beat of a marker, for example), tha
 unchanged with flushed clear, because a presented beat must not change. The counters and the job table keep their values.
 
 FLUSH drops every framing and configuration error count that has not been made by the cycle of
-the FLUSH write's access phase: such an error is never counted, and no error is counted in
-COUNT_FRAMING, COUNT_CONFIG or IRQ_STATUS from the cycle after that access phase while FLUSH is
-set. With the access phase in cycle a, an error whose count the Errors section places in cycle
-c is counted when c <= a and dropped when c > a.
+the FLUSH write's access phase, and such an error is never counted in COUNT_FRAMING, COUNT_CONFIG
+or IRQ_STATUS. With the access phase in cycle a, an error whose count the Errors section places
+in cycle c is counted when c <= a and dropped when c > a.
 
 Software that flushes must also restart its producer at a job boundary, because the beats of the
 interrupted job that arrive after the flush are dropped as beats outside a job, and counted as one

@@ -103,7 +103,7 @@ cover point                 event
 ``repeat_wraps_again_c``    the repetition wraps to the start of the transmitted word again
 ``buffer_full_c``           a beat waits because two complete codewords are held
 ``short_job_hold_c``        a beat waits because the job's codewords can be three beats or fewer
-``queue_full_c``            the beat being decided waits for room in the item queue
+``queue_full_c``            a beat is offered while the item queue lacks room for it
 ==========================  ====================================================================
 
 Slot states at a FLUSH, bound to ``lsd_ldpc_dispatch``: ``flush_all_free_c`` (every slot free),
