@@ -144,7 +144,7 @@ RESET_WORD = cfg_word({"nt": 1, "nr": 1, "modulation": 0, "k": 4, "llr_shift": 0
 EVENTS = ("clip", "midpoint", "lattice", "zero_rho", "ped_tie")
 ENDS = ("none", "flush", "reset")
 # Ways traffic meets a reset release, and the entry that the testbench writes at it
-RELEASES = ("cycle0", "in_reset")
+RELEASES = ("cycle0", "in_reset", "held")
 RELEASE_ENTRY = 15
 RELEASE_WORD = cfg_word({"nt": 2, "nr": 2, "modulation": 1, "k": 8, "llr_shift": 0,
                          "llr_clip": 127})
@@ -220,6 +220,8 @@ def generate(case, out):
         release = epoch.get("release", "cycle0" if previous_end == "reset" else None)
         if release is not None and (previous_end != "reset" or release not in RELEASES):
             raise ValueError(f"epoch {epoch_number} cannot have release {release}")
+        if release == "held" and epoch_number == 0:
+            raise ValueError("the power-on reset has no traffic to hold across it")
         end = epoch.get("end", {"kind": "none"})
         if end["kind"] not in ENDS:
             raise ValueError(f"unknown epoch end {end['kind']}")

@@ -14,8 +14,9 @@ module lsd_apb_master (
     input  logic        pslverr
 );
 
-  // Wait states over all transfers
+  // Wait states and completed transfers
   int wait_cycles = 0;
+  int transfers = 0;
 
   initial begin
     paddr   = 'x;
@@ -57,6 +58,7 @@ module lsd_apb_master (
     end
     read_data = prdata;
     error = pslverr;
+    transfers++;
     #100ps;
 
     psel    = 1'b0;
@@ -105,6 +107,7 @@ module lsd_apb_master (
     end
     read_data = prdata;
     error = pslverr;
+    transfers++;
     #100ps;
     psel    = 1'b0;
     penable = 1'b0;

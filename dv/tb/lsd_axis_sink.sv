@@ -34,6 +34,8 @@ module lsd_axis_sink #(
   bit ready_log[$];
   int ready_segment[$];
   bit in_reset = 1;
+  // tready keeps its pattern while rst_n is low, as a neighbour with a reset of its own would
+  bit ready_in_reset = 0;
 
   function automatic int unsigned next_random(input int unsigned state);
     int unsigned x = state;
@@ -49,6 +51,20 @@ module lsd_axis_sink #(
     ready_percent = percent;
     random_state  = next_random(seed * 32'd2654435761 + SEED_SALT) | 32'd1;
   endtask
+
+  // tready is held low in reset, unless ready_in_reset is set, and once stop_after beats were
+  // taken
+  function automatic bit ready_held_low();
+    return (!rst_n && !ready_in_reset) || (stop_after >= 0 && beat_data.size() >= stop_after);
+  endfunction
+
+  // tready that the sink will drive after the current clock edge, so the testbench can choose a
+  // cycle by it before it is driven
+  function automatic bit next_ready();
+    if (ready_held_low()) return 1'b0;
+    if (random_ready) return int'(random_state % 100) < ready_percent;
+    return 1'b1;
+  endfunction
 
   // Monitor and ready pattern. Inputs are sampled at the clock edge and tready changes a short
   // skew after it, so no nonblocking assignment is needed.
@@ -87,16 +103,8 @@ module lsd_axis_sink #(
       end
 
       #100ps;
-      if (!rst_n) begin
-        tready = 1'b0;
-      end else if (stop_after >= 0 && beat_data.size() >= stop_after) begin
-        tready = 1'b0;
-      end else if (random_ready) begin
-        tready = int'(random_state % 100) < ready_percent;
-        random_state = next_random(random_state);
-      end else begin
-        tready = 1'b1;
-      end
+      tready = next_ready();
+      if (random_ready && !ready_held_low()) random_state = next_random(random_state);
     end
   end
 

@@ -120,6 +120,16 @@ module lsd_axis_source #(
   // That beat is recorded as presented in cycle 0, the first cycle it can be seen in.
   bit offer_in_reset = 0;
 
+  // Presents a beat at once and leaves it presented, with no handshake awaited. A later
+  // send_range called in reset with offer_in_reset takes it over.
+  task automatic offer(input int index);
+    tvalid = 1'b1;
+    tdata = beat_data[index];
+    tuser = beat_user[index];
+    tlast = beat_last[index];
+    presenting = 1;
+  endtask
+
   task automatic drop();
     tvalid = 1'b0;
     tdata = 'x;

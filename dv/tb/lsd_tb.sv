@@ -60,7 +60,7 @@ module lsd_tb;
   // An epoch runs from reset or flush to the next reset or flush
   typedef struct {
     string finish;
-    // How traffic meets the reset release that starts the epoch: none, cycle0 or in_reset
+    // How traffic meets the reset release that starts the epoch: none, cycle0, in_reset or held
     string release_kind;
     int take;
     int first_job;
@@ -87,14 +87,16 @@ module lsd_tb;
 
   // Clock, reset and cycle count
   logic clk;
-  // rst_n is asynchronous in the design and sampled on the clock by the checkers
+  // rst_n clears the design's registers asynchronously, but after the power-on fall the testbench
+  // changes it only with a nonblocking assignment at a rising clock edge, as the SoC's reset
+  // register would
   /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
   logic [63:0] cycle;
 
-  // rst_n starts high and reset_design lowers it a little later, so that every asynchronous reset
-  // sees a falling edge whatever value the simulator gave rst_n at start-up
+  // rst_n starts high and reset_design lowers it before the clock starts, so that every
+  // asynchronous reset sees a falling edge whatever value the simulator gave rst_n at start-up
   initial begin
     clk   = 1'b0;
     rst_n = 1'b1;
@@ -616,10 +618,12 @@ module lsd_tb;
         $fatal(1, "lsd_tb: meta.json gives no release for epoch %0d", e);
       epoch.release_kind = meta[$sformatf("epochs.%0d.release", e)];
       if (epoch.release_kind != "none" && epoch.release_kind != "cycle0"
-          && epoch.release_kind != "in_reset")
+          && epoch.release_kind != "in_reset" && epoch.release_kind != "held")
         $fatal(1, "lsd_tb: epoch %0d has unknown release %s", e, epoch.release_kind);
       if (e > 0 && (epoch.release_kind == "none") == (epochs[e-1].finish == "reset"))
         $fatal(1, "lsd_tb: epoch %0d has release %s", e, epoch.release_kind);
+      if (e == 0 && epoch.release_kind == "held")
+        $fatal(1, "lsd_tb: the power-on reset has no traffic to hold across it");
       meta_int($sformatf("epochs.%0d.take", e), epoch.take);
       meta_int($sformatf("epochs.%0d.jobs", e), epoch.jobs);
       meta_int($sformatf("epochs.%0d.channel_beats", e), epoch.chan_beats);
@@ -886,8 +890,7 @@ module lsd_tb;
              ));
     end
     if (hold) return;
-    #100ps;
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     fork
       begin
         @(posedge clk);
@@ -1247,6 +1250,28 @@ module lsd_tb;
     end
   endtask
 
+  // VEC_COUNT, VEC_JOBS and CHAN_JOBS against the handshakes that the models recorded since the
+  // last reset. A flush discards beats that the models count, so such runs are left out.
+  task automatic check_model_counts();
+    int first = counted_from;
+    int llr_beats = llr_sink.received() - epochs[first].llr_base;
+    int vectors = vec_source.accepted() - epochs[first].vec_base;
+    int llr_jobs = 0;
+    int chan_jobs = 0;
+    for (int e = first; e < epochs.size(); e++) if (epochs[e].finish == "flush") return;
+    for (int i = epochs[first].llr_base; i < llr_sink.received(); i++)
+      if (llr_sink.beat_last[i]) llr_jobs++;
+    for (int i = 0; i < chan_source.accepted() - epochs[first].chan_base; i++)
+      if (chan_source.beat_last[epochs[first].first_chan+i]) chan_jobs++;
+    expect_register(RegVecCount, 32'hFFFF_FFFF, llr_beats, "VEC_COUNT against the sink's beats");
+    expect_register(RegVecCount, 32'hFFFF_FFFF, vectors, "VEC_COUNT against the vectors taken");
+    expect_register(RegVecJobs, 32'hFFFF_FFFF, llr_jobs, "VEC_JOBS against the sink's last beats");
+    expect_register(RegChanJobs, 32'hFFFF_FFFF, chan_jobs,
+                    "CHAN_JOBS against the channel jobs taken");
+    $display("lsd_tb: since the last reset the models took %0d channel jobs, %0d vectors and %0d LLR beats in %0d jobs",
+             chan_jobs, vectors, llr_beats, llr_jobs);
+  endtask
+
   function automatic string progress();
     return $sformatf(
         "channel beats %0d of %0d, vectors %0d of %0d, LLR beats %0d of %0d",
@@ -1534,21 +1559,90 @@ module lsd_tb;
     epoch_over = 1;
   endtask
 
-  // Reset in mid-traffic, asserted between clock edges
+  // Reset in mid-traffic. rst_n falls at a clock edge, so reset_cycle, the first cycle in reset,
+  // is the one after the cycle that the edge closes.
   task automatic reset_epoch(input int e);
     while (llr_sink.received() < epochs[e].llr_base + epochs[e].take) @(posedge clk);
     if (vec_source.accepted() - epochs[e].vec_base >= epochs[e].vectors)
       fail("reset: every vector was already accepted, so the reset is not in mid-traffic");
-    @(posedge clk);
-    #600ps;
-    rst_n = 1'b0;
-    epochs[e].reset_cycle = longint'(cycle);
+    if (e + 1 < epochs.size() && epochs[e+1].release_kind == "held") begin
+      hold_across_reset(e);
+    end else begin
+      @(posedge clk);
+      epochs[e].reset_cycle = longint'(cycle) + 1;
+      rst_n <= 1'b0;
+    end
     epochs[e].chan_jobs_done = 0;
     repeat (6) begin
       @(posedge clk);
       check_reset_outputs();
     end
     epoch_over = 1;
+  endtask
+
+  // Held release: rst_n falls at the edge that closes a cycle in which the LLR beat is presented
+  // and not taken and both inputs are refused. In that cycle the vector source, whose beat was
+  // just taken, and the idle channel source offer the next epoch's first beats instead, and the
+  // APB master starts the setup phase of the release entry's write. All three stay offered across
+  // the reset. The cycle is chosen 50 ps after the edge that opens it, before the sink drives its
+  // tready, so the sink's next tready is asked for.
+  bit held_access_done;
+  logic held_access_error;
+  int held_ready_in_reset;
+  int held_waits;
+
+  function automatic bit hold_window(input int e);
+    int taken = vec_source.accepted();
+    if (taken == epochs[e].vec_base || vec_source.handshake_cycle[taken-1] != cycle - 64'd1)
+      return 0;
+    return s_axis_vec_tready === 1'b0 && s_axis_chan_tready === 1'b0 && !chan_source.presenting
+        && m_axis_llr_tvalid === 1'b1 && !llr_sink.next_ready() && psel === 1'b0;
+  endfunction
+
+  task automatic hold_across_reset(input int e);
+    int next = e + 1;
+    longint limit;
+    while (chan_source.accepted() - epochs[e].chan_base < epochs[e].chan_beats) @(posedge clk);
+    limit = longint'(cycle) + 20000;
+    forever begin
+      @(posedge clk);
+      #50ps;
+      if (hold_window(e)) break;
+      if (vec_source.accepted() - epochs[e].vec_base >= epochs[e].vectors
+          || longint'(cycle) > limit) begin
+        fail("reset: no cycle with a stalled LLR beat and both inputs refused after a vector");
+        break;
+      end
+    end
+    vec_source.abort_request = 1;
+    llr_sink.ready_in_reset = 1;
+    #100ps;
+    if (vec_source.presenting) fail("reset: the vector source did not stop after its beat");
+    chan_source.offer(epochs[next].first_chan);
+    vec_source.offer(epochs[next].first_vector);
+    held_access_done = 0;
+    fork
+      begin
+        logic [31:0] unused_data;
+        apb.access_across_reset(RegCfgBase + 12'(16 * release_entry), 1'b1, release_word, 1'b1,
+                                unused_data, held_access_error, held_ready_in_reset, held_waits);
+        held_access_done = 1;
+      end
+    join_none
+    @(posedge clk);
+    if (m_axis_llr_tvalid !== 1'b1 || m_axis_llr_tready !== 1'b0 || s_axis_chan_tready !== 1'b0
+        || s_axis_vec_tready !== 1'b0)
+      fail($sformatf(
+           "reset: the cycle before it has llr_tvalid=%b llr_tready=%b chan_tready=%b vec_tready=%b",
+           m_axis_llr_tvalid,
+           m_axis_llr_tready,
+           s_axis_chan_tready,
+           s_axis_vec_tready
+           ));
+    epochs[e].reset_cycle = longint'(cycle) + 1;
+    rst_n <= 1'b0;
+    $display("lsd_tb: reset in cycle %0d with the next epoch's first beats and an APB write held",
+             epochs[e].reset_cycle);
   endtask
 
   task automatic check_reset_outputs();
@@ -1582,7 +1676,8 @@ module lsd_tb;
   // way it completes in cycle 1, and the entry, its figures and the rest of the table are read
   // back afterwards.
   task automatic release_with_traffic(input int e);
-    bit in_reset = epochs[e].release_kind == "in_reset";
+    bit held = epochs[e].release_kind == "held";
+    bit in_reset = epochs[e].release_kind == "in_reset" || held;
     logic [31:0] unused_data;
     logic error;
     int ready_in_reset;
@@ -1597,14 +1692,21 @@ module lsd_tb;
           @(posedge clk);
           check_reset_outputs();
         end
-        #100ps;
-        rst_n = 1'b1;
+        rst_n <= 1'b1;
+        llr_sink.ready_in_reset = 0;
         @(posedge clk);
         check_cycle0_outputs();
       end
       begin
-        apb.access_across_reset(RegCfgBase + 12'(16 * release_entry), 1'b1, release_word, in_reset,
-                                unused_data, error, ready_in_reset, waits);
+        if (held) begin
+          wait (held_access_done);
+          error = held_access_error;
+          ready_in_reset = held_ready_in_reset;
+          waits = held_waits;
+        end else begin
+          apb.access_across_reset(RegCfgBase + 12'(16 * release_entry), 1'b1, release_word,
+                                  in_reset, unused_data, error, ready_in_reset, waits);
+        end
         if (ready_in_reset != 0) fail($sformatf("pready high in %0d reset cycles", ready_in_reset));
         if (error !== 1'b0 || waits != expected_waits)
           fail($sformatf(
@@ -1637,8 +1739,10 @@ module lsd_tb;
     if (epochs[e].finish == "flush") llr_sink.stop_after = epochs[e].llr_base + epochs[e].take;
     $display("lsd_tb: epoch %0d starts in cycle %0d, ends with %s", e, cycle, epochs[e].finish);
 
-    chan_source.offer_in_reset = epochs[e].release_kind == "in_reset";
-    vec_source.offer_in_reset = epochs[e].release_kind == "in_reset";
+    chan_source.offer_in_reset = (epochs[e].release_kind == "in_reset"
+        || epochs[e].release_kind == "held");
+    vec_source.offer_in_reset = (epochs[e].release_kind == "in_reset"
+        || epochs[e].release_kind == "held");
     fork
       chan_source.send_range(epochs[e].first_chan, epochs[e].chan_beats);
       drive_vectors(e);
@@ -1716,8 +1820,11 @@ module lsd_tb;
     derive_jobs();
     check_case();
     foreach (jobs[j]) if (jobs[j].l > max_latency) max_latency = jobs[j].l;
-    if (epochs.size() > 1 && (random_ready || gap_percent > 0))
-      $fatal(1, "lsd_tb: flush and reset cases run with tready high and without gaps");
+    // Under random tready the model checks the handshakes of a reset epoch all the same, but a
+    // flush needs the sink to stop
+    foreach (epochs[e])
+      if ((epochs.size() > 1 && gap_percent > 0) || (epochs[e].finish == "flush" && random_ready))
+        $fatal(1, "lsd_tb: flush cases run with tready high and multi-epoch cases without gaps");
     $display(
         "lsd_tb: case %s, %0d register writes, %0d jobs in %0d epochs, %0d channel beats, %0d vectors",
         case_name, apb_address.size(), jobs.size(), epochs.size(), chan_source.beats(),
@@ -1733,6 +1840,7 @@ module lsd_tb;
     for (int e = 0; e < epochs.size(); e++) run_epoch(e);
     write_trace();
 
+    check_model_counts();
     check_final_registers();
     if (apb.wait_cycles != 0)
       fail($sformatf(
@@ -1756,6 +1864,8 @@ module lsd_tb;
         )
       };
     end
+    dut.u_tb_reset_checker.report();
+    failures += dut.u_tb_reset_checker.errors;
     $display("lsd_tb: %s test=%s case=%s seed=%0d tready=%s gaps=%0d%%",
              (failures == 0) ? "PASS" : "FAIL", test_name, case_name, seed, ready_mode,
              gap_percent);
