@@ -51,7 +51,7 @@ tree, and were fixed in the documents, the tests and the checkers.
      - low
      - PREADY tied high lets an APB write during reset complete and be lost.
      - PREADY is low while the block is in reset.
-     - jobs_regs, top_reset and top_reset_power_on (APB accesses held in reset across the release and set up in cycle 0, both completing in cycle 1, the power-on reset and resets in mid-traffic).
+     - jobs_regs, top_reset and top_reset_power_on (APB accesses held in reset across the release and set up in cycle 0, both completing in cycle 1, the power-on reset and resets in mid-traffic), and top_reset_sync (a write set up in the cycle before a reset asserted at a clock edge, held across it and completing in cycle 1).
    * - DR8
      - medium
      - The compare stage (PED add then a 64-bit compare) and the slice stage each exceed 2.5 ns at the slow corner.

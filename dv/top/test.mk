@@ -110,6 +110,9 @@ $(eval $(call top_test,top_flush,top_flush,1,+tready=high))
 $(eval $(call top_test,top_reset,top_reset,1,+tready=high))
 # The power-on reset released with a beat on both inputs and an APB write already waiting
 $(eval $(call top_test,top_reset_power_on,top_reset_power_on,1,+tready=high))
+# rst_n asserted at a clock edge under random tready, with a stalled LLR beat, both inputs' next
+# beats and an APB write held across the reset
+$(eval $(call top_test,top_reset_sync,top_reset_sync,9,+tready=random))
 
 # FLUSH set and cleared back to back at 1x1 QPSK, once with every leaf of the advance tree low and
 # once while the lead is low and the leaves are still high
