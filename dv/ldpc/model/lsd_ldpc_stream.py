@@ -49,10 +49,13 @@ FIRST_ACCEPT_CYCLE = 1
 # for each way the testbench offers them
 RESET_OFFERS = {"cycle1": {"beat": 1, "access": 2},
                 "cycle0": {"beat": 0, "access": 1},
-                "in_reset": {"beat": IN_RESET, "access": IN_RESET}}
+                "in_reset": {"beat": IN_RESET, "access": IN_RESET},
+                "held": {"beat": IN_RESET, "access": IN_RESET}}
 
 # An access whose setup phase fell in reset completes with pslverr and changes nothing
-# (interface document, Reset)
+# (interface document, Reset). With "held" the beat and the setup phase are offered in the cycle
+# that the edge asserting rst_n closes, and both are held across the reset. The reset clears what
+# that edge decoded, so we expect the access to end as one whose setup phase fell in reset.
 ERROR_AFTER_RESET_SETUP = True
 
 

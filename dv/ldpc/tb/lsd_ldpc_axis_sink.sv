@@ -27,6 +27,8 @@ module lsd_ldpc_axis_sink #(
   int ready_percent = 50;
   // tready stays low once this many beats were taken, while not negative
   int stop_after = -1;
+  // tready keeps its pattern while rst_n is low, as a neighbour with a reset of its own would
+  bit ready_in_reset = 0;
   int unsigned random_state = 1;
 
   // Beats of the open packet and when its current beat was first presented
@@ -81,7 +83,7 @@ module lsd_ldpc_axis_sink #(
       end
 
       #100ps;
-      if (!rst_n) tready = 1'b0;
+      if (!rst_n && !ready_in_reset) tready = 1'b0;
       else if (stop_after >= 0 && beat_data.size() >= stop_after) tready = 1'b0;
       else if (random_ready) begin
         tready = int'(random_state % 100) < ready_percent;

@@ -105,6 +105,16 @@ module lsd_ldpc_axis_source #(
     $fclose(fd);
   endtask
 
+  // Presents a beat at once and leaves it presented, with no handshake awaited. A later
+  // send_range called in reset with OfferInReset takes it over.
+  task automatic offer(input int index);
+    tvalid = 1'b1;
+    tdata  = beat_data[index];
+    tuser  = beat_user[index];
+    tlast  = beat_last[index];
+    tside  = beat_side[index];
+  endtask
+
   task automatic drop();
     tvalid = 1'b0;
     tdata  = 'x;

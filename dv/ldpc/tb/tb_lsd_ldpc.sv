@@ -41,6 +41,7 @@ module tb_lsd_ldpc #(
   localparam int AtResetCycle1 = 1;
   localparam int AtResetCycle0 = 2;
   localparam int AtResetInReset = 3;
+  localparam int AtResetHeld = 4;
 
   typedef struct {
     bit program_table;
@@ -82,14 +83,15 @@ module tb_lsd_ldpc #(
     int irq_status;
   } totals_t;
 
-  // Clock, reset and cycle count
+  // Clock, reset and cycle count. After the power-on fall, rst_n changes only with a nonblocking
+  // assignment at a rising clock edge.
   logic clk;
   /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
   logic [63:0] cycle;
 
-  // rst_n starts high and falls a little later, so every asynchronous reset sees an edge
+  // rst_n starts high and falls before the clock starts, so every asynchronous reset sees an edge
   initial begin
     clk   = 1'b0;
     rst_n = 1'b1;
@@ -304,7 +306,7 @@ module tb_lsd_ldpc #(
         value[18]
     );
     $fclose(fd);
-    if (fields != 19 || value[1] < AtResetNone || value[1] > AtResetInReset)
+    if (fields != 19 || value[1] < AtResetNone || value[1] > AtResetHeld)
       $fatal(1, "tb_lsd_ldpc: %s/segment.txt cannot be parsed", folder);
     segment.program_table = value[0] != 0;
     segment.at_reset = value[1];
@@ -444,17 +446,90 @@ module tb_lsd_ldpc #(
     repeat (count) @(posedge clk);
   endtask
 
-  // rst_n falls between clock edges and rises between edges, as an asynchronous reset would
+  // rst_n falls and rises just after a clock edge, as the output of the SoC's reset register.
+  // The callers go on in the same time step, so each task returns once the new value is there.
   task automatic enter_reset();
     @(posedge clk);
-    #600ps;
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
+    wait (!rst_n);
   endtask
 
   task automatic leave_reset(input int cycles);
     repeat (cycles) @(posedge clk);
-    #700ps;
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
+    wait (rst_n);
+    bits_sink.ready_in_reset = 0;
+  endtask
+
+  // Held release: rst_n falls at the edge that closes a cycle in which the input refuses beats
+  // and an output beat is presented and not taken. In that cycle the idle source offers the next
+  // segment's first beat and the write of IRQ_ENABLE is in its setup phase, and both are held
+  // across the reset while the sink keeps its tready pattern. The master cannot start a setup
+  // phase at once, so a write is started before each cycle that is tried, and one that is not
+  // used completes as usual.
+  int held_beat_base;
+  longint held_out_base = -1;
+  bit held_write_done;
+  logic held_write_error;
+
+  task automatic hold_across_reset(input int next);
+    longint limit;
+    held_beat_base = llr_source.beats();
+    llr_source.load($sformatf("%s/segment%0d/input.txt", case_dir, next));
+    while (llr_source.busy) @(posedge clk);
+    limit = longint'(cycle) + 20000;
+    forever begin
+      held_write_done = 0;
+      fork
+        begin
+          apb.write(RegIrqEnable, 32'hF, held_write_error);
+          held_write_done = 1;
+        end
+      join_none
+      @(posedge clk);
+      #150ps;
+      if (s_axis_llr_tready === 1'b0 && m_axis_bits_tvalid === 1'b1 && m_axis_bits_tready === 1'b0)
+        break;
+      wait (held_write_done);
+      if (held_write_error) fail("pslverr on a write of IRQ_ENABLE before the reset");
+      if (longint'(cycle) > limit) begin
+        fail("no cycle with the input refusing and an output beat stalled before the reset");
+        break;
+      end
+    end
+    llr_source.offer(held_beat_base);
+    bits_sink.ready_in_reset = 1;
+    @(posedge clk);
+    if (s_axis_llr_tready !== 1'b0 || m_axis_bits_tvalid !== 1'b1 || m_axis_bits_tready !== 1'b0)
+      fail($sformatf("the cycle before the reset has llr_tready=%b bits_tvalid=%b bits_tready=%b",
+                     s_axis_llr_tready, m_axis_bits_tvalid, m_axis_bits_tready));
+    rst_n <= 1'b0;
+    wait (!rst_n);
+    held_out_base = longint'(bits_sink.received());
+  endtask
+
+  // Counters against the sink's record since the held reset
+  task automatic check_sink_counts();
+    int codewords = 0;
+    int criterion_fail = 0;
+    int config_errors = 0;
+    wait_quiet(400);
+    for (int beat = int'(held_out_base); beat < bits_sink.received(); beat++) begin
+      logic [23:0] user = bits_sink.beat_user[beat];
+      if (!bits_sink.beat_last[beat]) continue;
+      if (user[11:4] == 0) begin
+        if (user[20]) config_errors++;
+      end else begin
+        codewords++;
+        if (!user[UserCriterion]) criterion_fail++;
+      end
+    end
+    expect_register("COUNT_CODEWORDS against the sink", RegCountCodewords, 32'(codewords));
+    expect_register("COUNT_CRITERION_FAIL against the sink", RegCountCriterionFail,
+                    32'(criterion_fail));
+    expect_register("COUNT_CONFIG against the sink", RegCountConfig, 32'(config_errors));
+    $display("tb_lsd_ldpc: since the reset the sink took %0d codewords, %0d failing the criterion, and %0d configuration errors",
+             codewords, criterion_fail, config_errors);
   endtask
 
   // Beat comparison: every field, with the flushed bit of a last beat left to the caller
@@ -629,7 +704,7 @@ module tb_lsd_ldpc #(
     end
   endtask
 
-  task automatic run_segment(input int number, input bit next_at_reset);
+  task automatic run_segment(input int number, input int next_at_reset);
     string folder;
     int in_base;
     int out_base;
@@ -644,8 +719,12 @@ module tb_lsd_ldpc #(
     read_segment(folder);
     read_jobs({folder, "/jobs.txt"});
     read_expected({folder, "/expected.txt"});
-    beat_base = llr_source.beats();
-    llr_source.load({folder, "/input.txt"});
+    if (segment.at_reset == AtResetHeld) begin
+      beat_base = held_beat_base;
+    end else begin
+      beat_base = llr_source.beats();
+      llr_source.load({folder, "/input.txt"});
+    end
     if (llr_source.beats() - beat_base != segment.input_beats)
       $fatal(
           1,
@@ -680,11 +759,17 @@ module tb_lsd_ldpc #(
           llr_source.reset_offer = llr_source.OfferCycle1;
           apb.reset_setup = apb.SetupCycle1;
         end
+        AtResetHeld: llr_source.reset_offer = llr_source.OfferInReset;
         default: $fatal(1, "tb_lsd_ldpc: segment %0d starts at reset in way %0d", number,
                         segment.at_reset);
       endcase
       fork
-        apb.write(RegIrqEnable, 32'hF, error);
+        if (segment.at_reset == AtResetHeld) begin
+          wait (held_write_done);
+          error = held_write_error;
+        end else begin
+          apb.write(RegIrqEnable, 32'hF, error);
+        end
         llr_source.send_range(beat_base, segment.input_beats);
         leave_reset(segment.hold);
       join
@@ -824,14 +909,15 @@ module tb_lsd_ldpc #(
       EndReset: begin
         wait_for_trigger(in_base, out_base);
         wait_cycles(segment.wait_cycles);
-        enter_reset();
+        if (next_at_reset == AtResetHeld) hold_across_reset(number + 1);
+        else enter_reset();
         totals = '{0, 0, 0, 0, 0};
         compare_beats(out_base, bits_sink.received() - out_base, 0, complete_items, flushed_seen);
         $display("tb_lsd_ldpc: reset in cycle %0d, %0d of %0d items left", cycle, complete_items,
                  segment.items);
         codewords_checked += longint'(complete_items);
         while (llr_source.busy) @(posedge clk or posedge rst_n);
-        if (!next_at_reset) leave_reset(segment.hold);
+        if (next_at_reset == AtResetNone) leave_reset(segment.hold);
       end
 
       default: $fatal(1, "tb_lsd_ldpc: segment %0d ends with kind %0d", number, segment.end_kind);
@@ -917,20 +1003,23 @@ module tb_lsd_ldpc #(
       @(posedge clk);
     end
     for (int number = 0; number < segments; number++) begin
-      automatic bit next_at_reset = 0;
+      automatic int next_at_reset = AtResetNone;
       segment_number = number;
       if (number + 1 < segments) begin
         automatic segment_t saved = segment;
         read_segment($sformatf("%s/segment%0d", case_dir, number + 1));
-        next_at_reset = segment.at_reset != AtResetNone;
+        next_at_reset = segment.at_reset;
         segment = saved;
       end
       run_segment(number, next_at_reset);
     end
+    if (held_out_base >= 0) check_sink_counts();
     final_checks();
 
     dut.u_tb_port_checker.report();
-    failures += bits_sink.protocol_errors + dut.u_tb_port_checker.errors;
+    dut.u_tb_reset_checker.report();
+    failures += bits_sink.protocol_errors + dut.u_tb_port_checker.errors
+        + dut.u_tb_reset_checker.errors;
     $display(
         "tb_lsd_ldpc: %0d codewords checked, largest latency %0d cycles (%0.3f of its bound) over %0d codewords",
         codewords_checked, largest_latency, largest_ratio, latencies_checked);

@@ -36,7 +36,7 @@ START = 1
 
 END_KINDS = {"none": 0, "flush": 1, "reset": 2}
 # How a segment that starts at reset offers its first beat and APB write (true is cycle1)
-AT_RESET = {"cycle1": 1, "cycle0": 2, "in_reset": 3}
+AT_RESET = {"cycle1": 1, "cycle0": 2, "in_reset": 3, "held": 4}
 TRIGGERS = {"output_beats": 0, "input_beats": 1, "cycles": 2}
 
 
@@ -297,6 +297,8 @@ def main():
     t_max = load_t_max(args.t_max_cache)
 
     first_items = None
+    if segments[0].get("at_reset") == "held":
+        fail("the power-on reset has no traffic to hold across it")
     for number, segment in enumerate(segments):
         items = build_segment(out / f"segment{number}", segment, seed + 97 * number, t_max)
         first_items = first_items or items
