@@ -23,6 +23,30 @@ top level           whole jobs from APB to ``m_axis_bits`` with one and two core
 chained             the detector's top level, a deparser in the testbench and the decoder
 ==================  ===========================================================================
 
+Reset
+-----
+
+The top-level testbench changes ``rst_n`` as the SoC's reset register would, only at a rising
+edge of ``clk``. Its reset checker, bound into the top, fails a run in which ``rst_n`` changes at
+any other time once the clock runs. In every cycle that closes with ``rst_n`` low it also requires
+s_axis_llr_tready, m_axis_bits_tvalid, pready and irq to be low, and the source and the sink to
+count no handshake. These tests reset the decoder:
+
+=========================  ========================================================================
+test                       reset
+=========================  ========================================================================
+ldpc_top_reset             the power-on reset, then three resets in mid-traffic, released with the
+                           next segment's first beat and APB write offered in reset, in cycle 0 or
+                           in cycle 1, each taken in the cycle the stream model gives
+ldpc_top_one_core_reset    the same with one core
+ldpc_top_reset_sync        a reset under random tready after six codewords of n = 1,944 were taken,
+                           in a cycle in which the input refuses beats and an output beat is
+                           stalled, with the next segment's first beat and a write of IRQ_ENABLE
+                           offered in that cycle and held across the reset, then a segment checked
+                           against the model and the counters against the beats the sink took
+                           since the reset
+=========================  ========================================================================
+
 Coverage
 --------
 
