@@ -107,8 +107,9 @@ $(eval $(call ldpc_top_test,ldpc_top_flush_full,ldpc_top_flush_full,1,+tready=hi
 $(eval $(call ldpc_top_test,ldpc_top_flush_running,ldpc_top_flush_running,2,+tready=random +gaps=10))
 $(eval $(call ldpc_top_test,ldpc_top_reset,ldpc_top_reset,1,+tready=high))
 # rst_n asserted at a clock edge under random tready while the input is full, with the next
-# segment's first beat and an APB write held across the reset
-$(eval $(call ldpc_top_test,ldpc_top_reset_sync,ldpc_top_reset_sync,9,+tready=random))
+# segment's first beat and an APB write held across the reset. With tready high in 30% of the
+# cycles the first codeword's beats wait long enough for the reset to find one stalled.
+$(eval $(call ldpc_top_test,ldpc_top_reset_sync,ldpc_top_reset_sync,9,+tready=random +ready_percent=30))
 
 # Throughput at n = 1,944, limit 8, early termination off: input every cycle, then one beat
 # every 9 cycles
