@@ -71,7 +71,9 @@ s_axis_llr       cycle 1         The beat stays offered, as AXI4-Stream requires
 APB              cycle 1         An access phase in reset or in cycle 0 sees pready low, waits
                                  and completes in cycle 1. If its setup phase fell in reset, its
                                  address was never decoded, so it completes with pslverr and
-                                 changes nothing. An access whose setup phase falls in cycle 0
+                                 changes nothing. So does one whose setup phase is the last
+                                 cycle before rst_n falls, because the reset clears its decoded
+                                 address. An access whose setup phase falls in cycle 0
                                  completes in cycle 1 with no wait.
 m_axis_bits      cycle 1         Nothing is offered before the first codeword is decoded, and
                                  tready is ignored while tvalid is low.
